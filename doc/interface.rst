@@ -1,0 +1,708 @@
+Interface
+=========
+
+``chl_lsq`` has one clock (``clk``) and one active-low asynchronous reset (``rst_n``). Every output is driven from a register, and no input reaches an output through logic alone. A transfer on a valid/ready port happens in the cycle in which valid and ready are both high at the rising edge of ``clk`` that ends it. Cycle numbers below count from that cycle (cycle N), and "output in cycle N+k" means the output is valid during cycle N+k.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LQ_ENTRIES``
+     - 96
+     - load queue entries
+   * - ``SQ_ENTRIES``
+     - 64
+     - store queue entries (stores, LR, SC, AMOs and fences)
+   * - ``SB_ENTRIES``
+     - 16
+     - committed store buffer entries, one doubleword each
+   * - ``MDP_ENTRIES``
+     - 1024
+     - store-set identifier table entries
+   * - ``MDP_EN``
+     - 1
+     - 1 builds the memory dependence predictor, 0 leaves it out
+   * - ``SB_COALESCE``
+     - 1
+     - 1 builds store buffer coalescing, 0 leaves it out
+
+The reduced build used for layout sets ``LQ_ENTRIES`` = 16, ``SQ_ENTRIES`` = 8, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64. Index widths are the ceiling of the base-2 logarithm of the entry count (7, 6 and 4 bits at full size). A pointer is an index plus a wrap bit.
+
+Encodings
+---------
+
+ROB positions are 9 bits: an 8-bit index into the 256-entry ROB and a wrap bit (bit 8). Position A is older than position B when their wrap bits are equal and A's index is lower, or their wrap bits differ and A's index is higher. The core never has more than 256 instructions in flight, so every pair of live positions compares correctly.
+
+Physical addresses are 56 bits. A line is 64 bytes, so a line address is bits 55:6 and a doubleword address is bits 55:3.
+
+.. list-table:: Op word (``*_op``, 16 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Values
+   * - 2:0
+     - kind
+     - 0 load, 1 store, 2 LR, 3 SC, 4 AMO, 5 FENCE, 6 FENCE.TSO
+   * - 4:3
+     - size
+     - 0 byte, 1 halfword, 2 word, 3 doubleword
+   * - 5
+     - signed
+     - loads: 1 sign-extends, 0 zero-extends. LR and AMO results are sign-extended from the access size whatever this bit says
+   * - 6
+     - aq
+     - acquire (LR, SC, AMO)
+   * - 7
+     - rl
+     - release (LR, SC, AMO)
+   * - 8, 9
+     - pred R, pred W
+     - FENCE predecessor set (I and O are not encoded, the unit orders only memory)
+   * - 10, 11
+     - succ R, succ W
+     - FENCE successor set
+   * - 15:12
+     - AMO function
+     - 0 SWAP, 1 ADD, 2 XOR, 3 AND, 4 OR, 5 MIN, 6 MAX, 7 MINU, 8 MAXU
+
+Load slots carry only kind 0. SQ slots carry kinds 1 to 6. Fields that an op does not use are ignored.
+
+.. list-table:: Exception causes (``*_cause``, 5 bits, RISC-V ``mcause`` codes)
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 4, 6
+     - load or store/AMO address misaligned
+   * - 5, 7
+     - load or store/AMO access fault
+   * - 13, 15
+     - load or store/AMO page fault
+
+Address generation reports its own faults with whatever cause it chooses. The unit itself reports 4 or 6 for a misaligned atomic and for the accesses listed under known issues, and 5 for an L1D error on a load.
+
+Ports
+-----
+
+Dispatch
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``dp_valid``
+     - in
+     - 1
+     - a dispatch group is offered
+   * - ``dp_ready``
+     - out
+     - 1
+     - high when at least two LQ and two SQ entries are free
+   * - ``dp_ld{0,1}_valid``
+     - in
+     - 1
+     - load slot holds a load. Slot 1 may be valid only with slot 0
+   * - ``dp_ld{0,1}_rob``
+     - in
+     - 9
+     - ROB position of the load
+   * - ``dp_ld{0,1}_pc``
+     - in
+     - 64
+     - PC of the load
+   * - ``dp_ld{0,1}_op``
+     - in
+     - 16
+     - op word
+   * - ``dp_sq{0,1}_valid``, ``_rob``, ``_pc``, ``_op``
+     - in
+     -
+     - the same for the two SQ slots (stores, LR, SC, AMOs, fences)
+   * - ``dp_ld{0,1}_idx``
+     - out
+     - 7
+     - LQ index that a load in that slot is given
+   * - ``dp_sq{0,1}_idx``
+     - out
+     - 6
+     - SQ index that an op in that slot is given
+
+A group is allocated in cycle N when ``dp_valid`` and ``dp_ready`` are high and ``fl_valid`` is low. Within a group, slot 0 is older than slot 1 among the loads and among the SQ ops, and a load and an SQ op are ordered by their ROB positions. Every op in a group is younger than every op dispatched earlier and not flushed. A load in slot 0 gets ``dp_ld0_idx`` and one in slot 1 gets ``dp_ld1_idx``, which are the two LQ entries at the tail, and the same holds for SQ ops. The index outputs are registers and show the tail during the whole cycle whether or not a group is offered.
+
+``dp_valid`` must be low in a cycle in which ``fl_valid`` is high. A group offered in that cycle is not allocated (a checker flags it). The entries freed by a flush in cycle N can be allocated from cycle N+1.
+
+Load address
+~~~~~~~~~~~~
+
+One port for each load pipe (``la0_`` feeds pipe 0, ``la1_`` pipe 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``la{0,1}_valid``
+     - in
+     - 1
+     - an address is offered
+   * - ``la{0,1}_ready``
+     - out
+     - 1
+     - low in a cycle in which the pipe reissues a load
+   * - ``la{0,1}_idx``
+     - in
+     - 7
+     - LQ index given at dispatch
+   * - ``la{0,1}_addr``
+     - in
+     - 56
+     - physical address of the first byte
+   * - ``la{0,1}_ppn2``
+     - in
+     - 44
+     - physical page number of the page that holds the access's last byte. It equals ``addr[55:12]`` unless the access crosses a page
+   * - ``la{0,1}_fault``
+     - in
+     - 1
+     - address generation or translation faulted, on either page
+   * - ``la{0,1}_cause``
+     - in
+     - 5
+     - exception cause when ``fault`` is high
+
+Each load's address is transferred exactly once, on either port, no earlier than the cycle after its dispatch. The address of a load killed by a flush may still be offered. It is accepted and dropped.
+
+Store address and store data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``sa_valid``, ``sa_ready``
+     - in, out
+     - 1
+     - store address handshake. Ready is high in every cycle after reset
+   * - ``sa_idx``
+     - in
+     - 6
+     - SQ index
+   * - ``sa_addr``, ``sa_ppn2``, ``sa_fault``, ``sa_cause``
+     - in
+     - 56, 44, 1, 5
+     - as for a load address
+   * - ``sd_valid``, ``sd_ready``
+     - in, out
+     - 1
+     - store data handshake. Ready is high in every cycle after reset
+   * - ``sd_idx``
+     - in
+     - 6
+     - SQ index
+   * - ``sd_data``
+     - in
+     - 64
+     - store data, right-aligned (bits 7:0 go to the lowest address)
+
+Stores, SC and AMOs receive one address and one data transfer each, in either order, each no earlier than the cycle after dispatch. LR receives an address only, and fences receive neither. Store data for an entry that does not expect it is illegal and flagged by a checker.
+
+Load writeback
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``wb{0,1}_valid``
+     - out
+     - 1
+     - a load of this pipe completes
+   * - ``wb{0,1}_rob``
+     - out
+     - 9
+     - its ROB position
+   * - ``wb{0,1}_idx``
+     - out
+     - 7
+     - its LQ index
+   * - ``wb{0,1}_data``
+     - out
+     - 64
+     - the value, sign- or zero-extended from the access size
+   * - ``wb{0,1}_exc``, ``wb{0,1}_cause``
+     - out
+     - 1, 5
+     - exception and cause. Data is undefined when ``exc`` is high
+
+There is no ready. Every load is written back exactly once unless it is flushed first, and the ROB must not commit a load before its writeback. A writeback in the cycle of a flush may belong to a killed load, and the ROB drops it. A load can still be flushed after its writeback (by a flush request of this unit), and then it is written back again after it is dispatched again.
+
+SQ completion
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``cpl{0,1}_valid``
+     - out
+     - 1
+     - an SQ op completes
+   * - ``cpl{0,1}_rob``
+     - out
+     - 9
+     - its ROB position
+   * - ``cpl{0,1}_exc``, ``cpl{0,1}_cause``
+     - out
+     - 1, 5
+     - exception and cause
+   * - ``cpl{0,1}_data``
+     - out
+     - 64
+     - result of LR, SC (0 success, 1 failure) and AMOs, and 0 for other ops
+
+A store completes once its address and its data have been transferred, or once its address has been transferred with ``sa_fault`` high. The completion is output no earlier than cycle N+3 for an address transferred in cycle N and no earlier than cycle M+2 for data transferred in cycle M. Up to two completions go out a cycle, oldest first, and every SQ op completes exactly once unless it is flushed first. The ROB commits an SQ op only after its completion.
+
+Flush request and flush
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fr_valid``
+     - out
+     - 1
+     - the unit asks the ROB to flush
+   * - ``fr_rob``
+     - out
+     - 9
+     - the oldest violating load, which is to be flushed and fetched again
+   * - ``fr_cause``
+     - out
+     - 2
+     - 0 store-load, 1 load-load, 2 acquire
+   * - ``fl_valid``
+     - in
+     - 1
+     - flush
+   * - ``fl_rob``
+     - in
+     - 9
+     - that position and every younger one are killed
+
+A flush request stays valid until a flush at or older than ``fr_rob`` is transferred. A newer violation of an older load replaces the request, and a flush younger than ``fr_rob`` leaves it as it is. The ROB may answer a request with a flush at any later time and may flush for its own reasons at any time.
+
+A flush in cycle N kills every LQ and SQ entry at or younger than ``fl_rob``, drops killed loads in every pipe stage and cancels their waits. At the end of cycle N both tails point just past the youngest surviving entry, so those entries can be allocated from cycle N+1. The store buffer holds only retired stores and is never flushed. A flush older than an op that commits in the same cycle is illegal, and once an SC or AMO is at the ROB head the ROB must not flush its position until it commits, unless it completed with an exception, because the L1D may already have performed it (a checker flags both).
+
+Commit and ROB head
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``cm_valid``, ``cm_ready``
+     - in, out
+     - 1
+     - commit handshake
+   * - ``cm_ld_cnt``
+     - in
+     - 2
+     - loads retired, 0 to 2, taken from the LQ head
+   * - ``cm_sq_cnt``
+     - in
+     - 2
+     - SQ ops retired, 0 to 2, taken from the SQ head
+   * - ``rob_head``
+     - in
+     - 9
+     - position of the oldest unretired instruction
+
+``cm_ready`` is high when at least four store buffer entries are free (two stores of two doublewords each). A committed store must have completed without an exception. In cycle N of a commit transfer the retired stores are written into the store buffer, one entry for each doubleword a store touches, and their SQ entries and the retired LQ entries are freed. A commit and an allocation in the same cycle are both performed. The freed LQ entries count as free from cycle N+1 and the freed SQ entries from cycle N+2, because a load that searched the SQ in cycle N+1 may still read a committed entry in S2.
+
+L1D load ports
+~~~~~~~~~~~~~~
+
+One port for each load pipe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``l1ld{0,1}_req_valid``, ``_req_ready``
+     - out, in
+     - 1
+     - request handshake, in S1 of the load
+   * - ``l1ld{0,1}_req_addr``
+     - out
+     - 56
+     - address of the first byte
+   * - ``l1ld{0,1}_req_size``
+     - out
+     - 2
+     - access size
+   * - ``l1ld{0,1}_rsp_valid``
+     - in
+     - 1
+     - response, exactly two cycles after the request transfer
+   * - ``l1ld{0,1}_rsp_status``
+     - in
+     - 2
+     - 0 hit, 1 miss with an MSHR (tag valid), 2 miss with no MSHR free, 3 error
+   * - ``l1ld{0,1}_rsp_tag``
+     - in
+     - 4
+     - MSHR tag of a miss
+   * - ``l1ld{0,1}_rsp_data``
+     - in
+     - 64
+     - on a hit, the eight bytes of the line that start at the request address, the first in bits 7:0. Bytes past the end of the line are undefined
+   * - ``l1fill_valid``, ``l1fill_tag``
+     - in
+     - 1, 4
+     - the line of that MSHR has just been written into the array
+
+A request that is not accepted is a bank conflict, and the load replays. The L1D has eight banks selected by address bits 5:3, and an access uses the bank of every doubleword it touches. When both pipes request one bank in one cycle, the L1D accepts pipe 0 and refuses pipe 1, so the oldest load, which is always on pipe 0, is never starved. A fill of tag T in cycle N means that a request accepted from cycle N+1 on hits the line unless the line has been invalidated or evicted since. A miss request reported with tag T is followed by exactly one fill of T. A store transferred on a store lane in cycle N is seen by every load request accepted from cycle N+1 on. The L1D model must meet the same contract for invalidations (below).
+
+L1D store lanes
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``l1st{0,1}_valid``, ``_ready``
+     - out, in
+     - 1
+     - lane handshake
+   * - ``l1st{0,1}_addr``
+     - out
+     - 53
+     - doubleword address
+   * - ``l1st{0,1}_data``
+     - out
+     - 64
+     - data, byte i at doubleword offset i
+   * - ``l1st{0,1}_mask``
+     - out
+     - 8
+     - bytes to write
+
+The store buffer drains its head on lane 0 and the entry after it on lane 1. Lane 1 transfers only in a cycle in which lane 0 also transfers. An entry whose lane 0 is held keeps its payload until it is taken. Every committed doubleword is transferred exactly once, in commit order, and two lanes in one cycle are in order lane 0 then lane 1.
+
+L1D atomic port
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``l1at_req_valid``, ``_ready``
+     - out, in
+     - 1
+     - request handshake
+   * - ``l1at_req_kind``
+     - out
+     - 2
+     - 0 LR, 1 SC, 2 AMO
+   * - ``l1at_req_fn``
+     - out
+     - 4
+     - AMO function
+   * - ``l1at_req_addr``, ``l1at_req_size``
+     - out
+     - 56, 2
+     - naturally aligned address and size
+   * - ``l1at_req_data``
+     - out
+     - 64
+     - SC data or AMO operand, right-aligned
+   * - ``l1at_rsp_valid``
+     - in
+     - 1
+     - response, any number of cycles after the request, one for each request
+   * - ``l1at_rsp_data``
+     - in
+     - 64
+     - old memory value, right-aligned, for LR and AMOs
+   * - ``l1at_rsp_err``
+     - in
+     - 1
+     - access fault
+   * - ``l1at_rsp_sc_fail``
+     - in
+     - 1
+     - SC did not write
+
+The reservation of LR and SC is kept by the L1D, because invalidations reach its array first. LR sets it when it reads the array. An invalidation or eviction of the line, a store to the line from another hart, or any SC clears it. SC checks the reservation and writes in one indivisible step and reports the outcome in ``l1at_rsp_sc_fail``.
+
+Coherence
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``coh_valid``, ``coh_ready``
+     - in, out
+     - 1
+     - handshake. Ready is high in every cycle after reset
+   * - ``coh_line``
+     - in
+     - 50
+     - line address
+   * - ``coh_kind``
+     - in
+     - 1
+     - 0 invalidation, 1 eviction
+
+An invalidation or eviction transferred in cycle N takes the line out of the L1D for every load request accepted from cycle N+1 on, and a fill that brings the line back is reported after cycle N.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``reg_req_valid``, ``reg_req_ready``
+     - in, out
+     - 1
+     - request handshake. Ready is high in every cycle after reset
+   * - ``reg_req_addr``
+     - in
+     - 8
+     - byte offset, a multiple of 4
+   * - ``reg_req_write``
+     - in
+     - 1
+     - 1 write, 0 read
+   * - ``reg_req_wdata``
+     - in
+     - 32
+     - write data
+   * - ``reg_rsp_valid``, ``reg_rsp_rdata``
+     - out
+     - 1, 32
+     - read data, in the cycle after a read transfer
+
+A write takes effect at the end of its transfer cycle. Writes have no response. An offset that is not in the map reads as 0 and ignores writes.
+
+Load timing
+-----------
+
+.. list-table:: Load pipe
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work seen at the ports
+   * - S0
+     - N
+     - address transfer on ``la``, or a reissue from the LQ (``la_ready`` of that pipe is low)
+   * - S1
+     - N+1
+     - L1D request. Search of the SQ and the store buffer
+   * - S2
+     - N+2
+     - read of the selected store
+   * - S3
+     - N+3
+     - L1D response. Outcome
+   * - S4
+     - N+4
+     - ``wb`` output of a completed load
+
+A load inside one line whose outcome is an L1D hit or a forward is written back in cycle N+4 for an address transferred in cycle N. Any other outcome replays the load. It then waits in the LQ until its wait condition holds, is picked, and runs S0 to S4 again. Up to two loads are picked in a cycle, oldest first, the oldest to pipe 0. A load waiting for store data whose data is transferred in cycle M is in S1 in cycle M+2 and written back in cycle M+5 when it is among the two oldest loads that are ready in cycle M. Other waits end at most one cycle after their condition first holds.
+
+.. list-table:: Outcome of a load
+   :header-rows: 1
+
+   * - Search result in S1 and S2
+     - Outcome
+   * - address generation fault
+     - written back with that exception, no L1D access
+   * - an older SQ op has no address yet (conservative mode)
+     - replay, ready when every older SQ op has its address
+   * - the youngest older overlapping SQ op covers every byte, is a store and has its data
+     - forward its bytes, whatever the L1D answers
+   * - the same, data not yet transferred
+     - replay, ready when that store's data is transferred or the store has committed
+   * - the youngest older overlapping SQ op covers only part of the load, or is an SC or AMO
+     - replay, ready when that op has committed
+   * - no older overlapping SQ op, and the youngest overlapping store buffer entry covers every byte
+     - forward from the store buffer
+   * - no older overlapping SQ op, and the youngest overlapping store buffer entry covers part of the load
+     - replay, ready when that entry has drained
+   * - no overlapping store, L1D hit
+     - L1D data
+   * - no overlapping store, L1D miss with tag T
+     - replay, ready at the fill of T (a fill of T seen from S1 on counts)
+   * - no overlapping store, miss with no MSHR free
+     - replay, ready at any fill (a fill seen from S1 on counts)
+   * - no overlapping store, request refused (bank conflict)
+     - replay, ready at once
+   * - no overlapping store, L1D error
+     - written back with a load access fault (cause 5)
+
+Overlap means the same line address and at least one common byte. The search looks only at SQ ops older than the load, and every store buffer entry is older than every load in the LQ. A load that is waiting for an SQ op's data or commit and finds that the op has committed reissues and is then served by the store buffer or the L1D.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - store data and a load's S1 on one SQ entry in cycle N
+     - the search sees the entry without data. If the load selects it, S2 finds the data ready in N+1 and forwards
+   * - store data and a load's S2 on one SQ entry in cycle N
+     - S2 sees no data and the load waits. It is ready from cycle N+1 and is reissued from the LQ
+   * - store address and a load's S1 in cycle N
+     - the search does not see the new address. In conservative mode the load waits for that address
+   * - commit and allocation in one cycle
+     - both are performed. A load allocated in the cycle in which an older store commits does not count that store as older
+   * - commit and flush in one cycle
+     - both are performed, and the flush must not kill a committing op
+   * - flush and any other transfer in one cycle
+     - a load address or store address or data for a killed entry is accepted and dropped. A dispatch group is not allocated. A commit is performed. Writebacks and completions output in the flush cycle may belong to killed ops
+   * - a drain and a load search on one doubleword
+     - a search in the cycle of the drain transfer still sees the entry and forwards from it. A search in a later cycle misses it and reads the L1D, which holds the store
+   * - two loads on one L1D bank in one cycle
+     - pipe 0 is accepted and pipe 1 replays
+   * - two completions ready in one cycle
+     - both go out, the older on ``cpl0``
+   * - three or more loads ready in one cycle
+     - the two oldest are reissued. The others stay ready and go in later cycles, oldest first
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released synchronously to ``clk``. Reset empties the LQ, the SQ and the store buffer, drops every load in the pipes, clears any flush request and sets every register to its reset value. While ``rst_n`` is low every ready and every valid output is low, so no port accepts a transfer. The readies rise in the first cycle after reset is released, and a transfer in that cycle is accepted. The unit has one clock domain, so it is always reset as a whole. The core must reset the ROB, the L1D and the address generation with it, because every in-flight load and store is lost.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CTRL
+     - read/write
+     - 0
+     - bit 0 CONSERVATIVE (1: a load waits until every older store address is known), bit 1 MDP_DISABLE (1: the predictor predicts nothing), bit 2 COALESCE_DISABLE (1: no merging in the store buffer)
+   * - 0x04
+     - MDP_CLEAR
+     - read/write
+     - 0x0010_0000
+     - cycles between two clears of the predictor's store-set table
+   * - 0x08
+     - BUILD
+     - read only
+     - per build
+     - bits 7:0 LQ_ENTRIES, 15:8 SQ_ENTRIES, 23:16 SB_ENTRIES, 24 MDP_EN, 25 SB_COALESCE, 31:28 version (1)
+   * - 0x10
+     - LOADS
+     - read/write
+     - 0
+     - loads committed
+   * - 0x14
+     - STORES
+     - read/write
+     - 0
+     - stores committed
+   * - 0x18
+     - FORWARDS
+     - read/write
+     - 0
+     - loads completed with forwarded data
+   * - 0x1C
+     - REPLAY_DATA
+     - read/write
+     - 0
+     - replays waiting for store data
+   * - 0x20
+     - REPLAY_MISS
+     - read/write
+     - 0
+     - replays waiting for a fill
+   * - 0x24
+     - REPLAY_BANK
+     - read/write
+     - 0
+     - replays after a bank conflict
+   * - 0x28
+     - REPLAY_OVERLAP
+     - read/write
+     - 0
+     - replays waiting for a partly overlapping store or an atomic to commit or drain
+   * - 0x2C
+     - REPLAY_ADDR
+     - read/write
+     - 0
+     - replays waiting for older store addresses
+   * - 0x30
+     - FLUSH_STORE_LOAD
+     - read/write
+     - 0
+     - store-load flush requests
+   * - 0x34
+     - FLUSH_ORDER
+     - read/write
+     - 0
+     - load-load and acquire flush requests
+   * - 0x38
+     - PRED_WAIT
+     - read/write
+     - 0
+     - loads that waited for a predicted store
+
+Counters are 32 bits, wrap, count every event of their cycle (up to two), and load the written value on a write. A control bit change applies to loads that enter S1 after the write. A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.
