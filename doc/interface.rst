@@ -421,7 +421,7 @@ L1D store lanes
      - 8
      - bytes to write
 
-The store buffer drains its head on lane 0 and the entry after it on lane 1. Lane 1 transfers only in a cycle in which lane 0 also transfers. An entry whose lane 0 is held keeps its payload until it is taken. Every committed doubleword is transferred exactly once, in commit order, and two lanes in one cycle are in order lane 0 then lane 1.
+The store buffer drains its head on lane 0 and the entry after it on lane 1. Lane 1 transfers only in a cycle in which lane 0 also transfers. While lane 0 is not taken both lanes keep their payloads. When lane 0 is taken alone, the entry that was on lane 1 moves to lane 0 in the next cycle and lane 1 shows the entry after it. A retired doubleword can be on a lane from the second cycle after its commit. Every committed doubleword is transferred exactly once, in commit order, and two lanes in one cycle are in order lane 0 then lane 1.
 
 L1D atomic port
 ~~~~~~~~~~~~~~~
@@ -588,6 +588,33 @@ A load inside one line whose outcome is an L1D hit or a forward is written back 
      - written back with a load access fault (cause 5)
 
 Overlap means the same line address and at least one common byte. The search looks only at SQ ops older than the load, and every store buffer entry is older than every load in the LQ. A load that is waiting for an SQ op's data or commit and finds that the op has committed reissues and is then served by the store buffer or the L1D.
+
+Ordering
+--------
+
+Every load that retires returns, byte by byte, the value of the youngest store older than it in program order, or of memory when there is none. Each retired store is written to the L1D exactly once, in program order. Loads of one hart to the same address appear to perform in program order, and FENCE, FENCE.TSO and the aq and rl bits of atomics order memory as RVWMO defines. The unit keeps these rules by executing loads early and asking for a flush when an early load may have seen a value that program order forbids.
+
+.. list-table:: Flush requests
+   :header-rows: 1
+
+   * - Event
+     - Loads flushed
+     - Cause
+   * - a store address transferred in cycle N overlaps a younger load that has passed S1, did not forward from a store at least as young as this one, and is not waiting to reissue
+     - the oldest such load, with ``fr_valid`` output no later than cycle N+3
+     - 0
+   * - a load in S2 finds a younger load of the same line that has passed S1 and was marked by an invalidation or eviction
+     - the oldest such load
+     - 1
+   * - a FENCE whose successor set contains R, a FENCE.TSO, or any LR, or an SC or AMO with aq completes, and a younger load has passed S1 and was marked
+     - the oldest such load, with ``fr_valid`` output no later than the op's completion
+     - 2
+
+A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. A reissue clears the mark. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
+
+An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5. A misaligned LR, SC or AMO completes with an address-misaligned exception and no memory access.
+
+LR, SC, AMOs and fences execute when they are at the SQ head and their ROB position equals ``rob_head``. FENCE with W in its predecessor set, LR, SC and AMOs also wait until the store buffer is empty. A younger load that overlaps an SC or AMO waits until that op has committed.
 
 Requests that meet
 ------------------

@@ -1,0 +1,111 @@
+Microarchitecture
+=================
+
+``chl_lsq`` holds the loads and stores of the core between dispatch and retirement, lets loads run ahead of older stores whose addresses are unknown, and catches every wrong guess. The mechanisms follow "LSQ memory disambiguation" (reference article), sections on address and data readiness, age masks, the store queue search, predictor-guided speculation, the reverse load queue search and recovery.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Holds
+     - Does
+   * - Allocation and age
+     - ``chl_alloc``
+     - LQ and SQ head and tail pointers
+     - allocates up to two LQ and two SQ entries a cycle, builds each load's snapshot mask, advances the heads on commit and rolls the tails back on a flush
+   * - Store queue
+     - ``chl_sq``
+     - 64 entries of op, ROB position, line address, byte range, address-ready, data, data-ready, exception
+     - store address and data ports, the search by both load pipes, the youngest-older select, the completion port
+   * - Load pipe
+     - ``chl_ldpipe`` (two)
+     - stage registers S1 to S4
+     - SQ and store buffer search beside the L1D access, forwarding, alignment, outcome, writeback
+   * - Load queue
+     - ``chl_lq``
+     - 96 entries of ROB position, op, address, byte range, snapshot mask and own SQ position, state, forward source, wait condition
+     - entry state for the pipes and the replay unit, the flush kill vector
+   * - Replay
+     - ``chl_replay``
+     - flush request register
+     - readiness of every waiting load, the oldest-first reissue of two loads a cycle, the flush request
+   * - Commit and store buffer
+     - ``chl_sb``
+     - 16 doubleword entries of address, data and byte mask
+     - retires up to two SQ ops a cycle into the buffer and drains it in order through two L1D store lanes
+   * - Registers
+     - ``chl_regs``
+     - control and counters
+     - the register block
+   * - Oldest-first picker
+     - ``chl_pick_oldest``
+     -
+     - the first and second requests counting circularly from a head index
+
+The top ``chl_lsq`` holds no logic. The shared constants are in ``rtl/include/chl_defs.vh`` and the age compare in ``rtl/include/chl_age.vh``.
+
+Ages and snapshot masks
+-----------------------
+
+The LQ and the SQ are circular and in program order, so age inside one queue follows from the head pointer. Between the queues age comes from ROB positions. Each load carries a snapshot mask with one bit for each SQ entry. At allocation it holds the circular range from the SQ head, advanced past the SQ ops that commit in the same cycle, up to the load's own SQ position, which is the SQ tail plus the number of SQ ops in the load's dispatch group that are older by ROB position. When an SQ op commits its column is cleared in every row, and the clear wins over a row written in the same cycle. A set bit therefore always names a live SQ op older than the load, which a checker asserts in every test.
+
+The load also keeps its own SQ position. The load pipe splits the mask there into older entries below the position and older entries at or above it, which are the ones from before the SQ index wrapped. The youngest older store is then the highest set bit of the lower part or, when that part is empty, the highest set bit of the upper part. Splitting at the load's own position rather than at the allocation cycle's tail matters when a store of the same group is older than the load.
+
+Load pipe
+---------
+
+A load enters S0 from its address port or as a reissue from the LQ. A reissue has priority, and the port of that pipe is not ready in that cycle, because the replay unit decides the reissue one cycle ahead. In S0 the LQ entry is read for the ROB position, op, mask and own SQ position, and the split mask is formed.
+
+S1 holds only the search. Every SQ entry compares its line address and byte range with the load and is qualified by the load's mask and its own address-ready bit, and the two leading-one detectors select the youngest older match as a one-hot vector. The store buffer is searched in parallel and selects its youngest overlapping entry. An older SQ op without an address is flagged. The L1D request goes out from the S1 registers, and the address and byte range are recorded in the LQ entry at the end of S1.
+
+S2 reads the selected entry through the one-hot vector and decides whether the load forwards or waits. A store selected in S1 keeps its data until S2 has read it, because an SQ entry is not allocated again until two cycles after it commits and a buffer entry is not reused until two cycles after it drains. The forward source is recorded in the LQ as the store's ROB position or as the store buffer.
+
+S3 takes the L1D response, chooses forwarded or cache data, aligns and extends it, and writes the outcome into the LQ entry. S4 drives the writeback. The outcome table is in :doc:`interface`.
+
+Waits and reissue
+-----------------
+
+A load that cannot complete records a wait condition in its LQ entry. Every condition is a level on current state, so a wake-up cannot pass before the wait is recorded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Ready when
+   * - bank conflict
+     - at once
+   * - store data of SQ entry k
+     - k has its data, or the load's mask bit k is clear (k has committed), or k's data is transferred in this cycle
+   * - commit of SQ entry k
+     - the load's mask bit k is clear
+   * - drain of buffer entry j
+     - j holds no undrained store
+   * - older store addresses
+     - every SQ entry in the load's mask has its address
+   * - fill of MSHR tag t
+     - a fill of t in this cycle
+   * - any fill
+     - any fill in this cycle
+
+A fill is an event, so the load pipe compares the fills of the load's S1, S2 and S3 cycles with the tag of a miss, and a load whose fill has already arrived records no wait. From the cycle after S3 the LQ entry holds the wait and the replay unit sees every later fill.
+
+Each cycle the replay unit picks the two oldest ready loads, counting from the LQ head, and sends the oldest to pipe 0. The pick uses the events of the same cycle, so a load waiting for store data that is transferred in cycle M is read in M+1 and is in S1 in M+2. Pipe 0 always carries the oldest ready load and wins L1D bank conflicts, so the oldest load cannot starve. No pick is made in a flush cycle.
+
+Commit and store buffer
+-----------------------
+
+The ROB commits up to two loads and two SQ ops a cycle. ``cm_ready`` is a register, high while at least four buffer entries are free. A retired store is split into one buffer entry for each doubleword it touches, with its data shifted into doubleword position and a byte mask. The buffer drains its head on lane 0 and the next entry on lane 1, in order and exactly once. Every buffered store is older than every load in the LQ, so an SQ match always takes precedence over a buffer match.
+
+Flush
+-----
+
+A flush kills every LQ and SQ entry at or younger than the flush position. The LQ and the SQ form kill vectors from their ROB positions, and the allocation unit moves each tail to the first killed entry counting from the head at the end of the cycle. Every pipe stage compares its own ROB position and drops a killed load, and writes from the pipes to killed entries are ignored. The store buffer holds only retired stores and is never flushed.
+
+Timing
+------
+
+At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, and the tail rollback after a flush.

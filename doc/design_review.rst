@@ -1,0 +1,104 @@
+Design review
+=============
+
+The microarchitecture was reviewed twice before the RTL was written, by reviewers who had only the requirements and the plan. They worked concrete cases through the plan and reported the faults they could show. Each row below is one such case, with the change that was made and the test or run that covers it. A row whose test belongs to a part that is not built yet says so, and the case stands in the test plan of :doc:`verification`.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A store commits in the cycle a load is allocated. The load keeps the store's bit in its snapshot mask, the SQ wraps, and a younger store to the same address is allocated into that entry. The load then forwards younger data or waits on it forever.
+     - data corruption, hang
+     - The snapshot leaves out SQ ops that commit in the allocation cycle, a column clear wins over a row write in the same cycle, and a checker holds that every set mask bit names a live older SQ op.
+     - ``review_commit_snapshot``, and the mask checker in every test
+   * - A load forwards from store X in SQ 5 and X commits. A store Y that is older than the load but younger than X then resolves to the same address. Compared by SQ index relative to the head, X now looks younger than Y, so the reverse search skips the load, which retires X's stale value.
+     - data corruption
+     - The LQ records the forward source as the store's ROB position, or as the store buffer, which is older than every SQ op. The reverse search compares ROB positions.
+     - the forward source is recorded now. The reverse search is not built yet, and its directed test is in the test plan
+   * - A load links to SQ entry k in S1 while k's data is transferred in the same cycle, or a fill for its MSHR arrives between S1 and S3, or the last fills arrive while it waits for any MSHR. A one-cycle wake-up passes before the wait is recorded and the load never reissues.
+     - hang
+     - Every wait is a level on current state. Fills seen from S1 on are compared with the tag when the miss is recorded, and any fill in that window ends a wait for a free MSHR.
+     - ``review_wake_data_s1``, ``review_wake_data_s2``, ``review_wake_data_s3``, ``review_wake_fill_s1``, ``review_wake_fill_s2``, ``review_wake_fill_s3``
+   * - A younger load forwards from store X, X drains, a remote write invalidates the line, and the older load to the same address then misses and reads the new value. The younger load was not marked because it took forwarded data.
+     - data corruption
+     - An invalidation or eviction marks every LQ entry on the line that has passed S1, whatever its data source.
+     - not built yet (invalidation marking). The directed test is in the test plan
+   * - Store-buffering litmus with ``fence w,r`` on two harts. Each later load performs early and is marked by the other hart's store, but the check ran only for fences whose predecessor set contains R, so both loads return 0.
+     - data corruption
+     - The acquire check runs for every FENCE whose successor set contains R, for FENCE.TSO and for atomics with aq.
+     - not built yet (fences). The litmus test is in the test plan
+   * - An 8-byte load at line offset 60. The first pass reads stale bytes of the first line, the second pass overwrites the LQ entry with the second line, and an older store to the first line then resolves without a flush.
+     - data corruption
+     - The LQ entry keeps a split flag and both halves. The reverse search, marking and the load-load check use both, and a replay of either half redoes both.
+     - not built yet (line-crossing accesses complete with an address-misaligned exception). ``line_crossing_exception`` checks that no memory access is made
+   * - Every output is registered, so dispatch ready cannot fall in the flush cycle. A group dispatched in that cycle meets the tail rollback and leaves entries past the new tail.
+     - hang
+     - Dispatch valid must be low in a flush cycle, a group offered then is not allocated, and the tails roll back at the end of the flush cycle.
+     - the port checker in every test, ``flush_then_dispatch``
+   * - S1 as first planned (address fan-out to the SQ, store buffer and LQ, 50-bit compare, circular youngest-older select, outcome, load-load pick, LQ write) takes about 3.0 ns against a 2.5 ns clock.
+     - clock miss
+     - S1 keeps only the search and the select. The outcome, the load-load check and the forward-source record move to S2, and the reverse search filters on the source in A2. The address register is duplicated, and the select is two leading-one detectors on a mask split at the load's own SQ position.
+     - synthesis of the full design (not run yet)
+   * - Three loads linked to one store, or older loads woken by a fill in the same cycle. The third load reaches S1 three cycles after the data. The pick, the LQ read and the port mux in one cycle also take about 2.7 ns.
+     - target miss
+     - The pick runs in the cycle of the event, the picked entry is read in the next cycle (S0 of the reissue), and S1 follows. The two-cycle figure is stated for a load among the two oldest ready loads.
+     - ``latency_data_wake``, ``latency_contended``
+   * - A load allocated in cycle D with its address in D+1 reaches S1 in D+2 before the predictor answers, replays and misses the load-to-use target. If 12.5% of loads did so, throughput would stop at 87.5%.
+     - target miss
+     - The SSIT is addressed from the dispatch port in D, the answer is in the LQ entry by the end of D+2, and the check is in S2.
+     - not built yet (predictor). The directed test is in the test plan
+   * - Training needs the current store-set IDs of both PCs, which are two more reads of SSIT replicas already busy with four lookups, and a store dispatched again after the flush can read the old row and violate again.
+     - cannot be built, extra violations
+     - Each LQ and SQ entry keeps its store-set ID, so training only writes. A small write buffer in front of the SSIT replicas bypasses into the lookups.
+     - not built yet (predictor). The target-4 loop and a test with dispatch right after training are in the test plan
+   * - The store buffer drains one entry a cycle, which equals the store-address rate, so every burst of commits and every idle cycle is lost for good.
+     - target miss
+     - The buffer drains up to two entries a cycle through two store lanes, in order. The throughput stimulus is naturally aligned.
+     - ``drain_two_lanes``. The target-3 measurement is in the test plan
+   * - A line-crossing load makes two passes down its pipe and writes back in 5 cycles.
+     - target scope
+     - None in the microarchitecture, because the second half could only share the cycle on the other pipe through a combinational path from the address port to that pipe's ready. Target 1 applies to accesses inside one line, and the 5 cycles are stated.
+     - not built yet (line-crossing accesses). The latency test is in the test plan
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An 8-byte load at page offset 0xFFC whose two pages are not contiguous in physical memory. With one physical address on the port the second half is taken as the next physical line, so it reads or writes an unrelated page, and a fault on the second page cannot be reported.
+     - data corruption
+     - The load and store address ports carry the physical page number of the second page (``ppn2``), and their fault flag covers both pages. The second half of a page-crossing access uses that page for its search, marking, L1D access and drain.
+     - ports in place. Line-crossing accesses are not built yet, and the page-crossing test is in the test plan
+   * - LR reads x and sets the reservation. SC finds it valid and raises its request, which the L1D holds off while another hart invalidates the line and writes x. The L1D then accepts the SC, which writes over the other hart's value and reports no failure.
+     - data corruption
+     - The L1D keeps the reservation, sets it at LR's array read and checks it in the same step as the SC write. The response carries the SC outcome.
+     - not built yet (atomics). The test is in the test plan
+   * - The LFST names SQ 5 for a store that committed long ago. A load of that set and a younger store that reuses SQ 5 are dispatched together, the load waits for SQ 5's address, and that store needs the load's result. The same reuse can leave a load linked to store data that falls again.
+     - hang
+     - Every wait on an SQ index is qualified by the load's own mask bit for that entry. A clear bit means the store has committed, which ends the wait.
+     - ``review_link_reuse`` for the data link. The predicted wait is not built yet, and its test is in the test plan
+   * - An AMO at the ROB head has been accepted by the L1D when the ROB flushes from that position for an interrupt. The L1D performs the AMO, and it is performed again after it is fetched again.
+     - data corruption
+     - Once an SC or AMO is at the ROB head, the ROB must not flush its position until it commits unless it completed with an exception. A checker flags such a flush.
+     - not built yet (atomics). The rule is in the specification and the test is in the test plan
+   * - A plain LR of x waits for the ROB head while a younger load of x completes with 0. Another hart writes x=1 and the younger load is marked, and the LR then returns 1. The LR does not pass through S2, so no load-load check is made, and without aq no acquire check either.
+     - data corruption (RVWMO)
+     - Every LR runs the acquire check, with or without aq, and any flush request it raises is output no later than its completion.
+     - not built yet (atomics). The test is in the test plan
+   * - The SQ tail is 10 and SQ 9 holds an older store of x=1. One group holds a store of x=2, allocated SQ 10, followed by a load of x. With the mask split at the allocation cycle's tail, bit 9 is in the lower part and bit 10 in the upper part, and the select prefers the lower part, so the load returns 1.
+     - data corruption
+     - Each load's mask is split at its own SQ position, which is the tail plus the number of older SQ ops in its group.
+     - ``review_group_split``
