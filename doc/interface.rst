@@ -182,7 +182,7 @@ One port for each load pipe (``la0_`` feeds pipe 0, ``la1_`` pipe 1).
      - 5
      - exception cause when ``fault`` is high
 
-Each load's address is transferred exactly once, on either port, no earlier than the cycle after its dispatch. The address of a load killed by a flush may still be offered. It is accepted and dropped.
+Each load's address is transferred exactly once, on either port, no earlier than the cycle after its dispatch. An address offered in the cycle of a flush that kills its load is accepted and dropped. After that cycle the core must not offer addresses or store data for killed ops, because their entries can be allocated again from the next cycle.
 
 Store address and store data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -648,7 +648,7 @@ Requests that meet
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released synchronously to ``clk``. Reset empties the LQ, the SQ and the store buffer, drops every load in the pipes, clears any flush request and sets every register to its reset value. While ``rst_n`` is low every ready and every valid output is low, so no port accepts a transfer. The readies rise in the first cycle after reset is released, and a transfer in that cycle is accepted. The unit has one clock domain, so it is always reset as a whole. The core must reset the ROB, the L1D and the address generation with it, because every in-flight load and store is lost.
+``rst_n`` is asserted asynchronously and released synchronously to ``clk``. Reset empties the LQ, the SQ and the store buffer, drops every load in the pipes, clears any flush request and sets every register to its reset value. While ``rst_n`` is low every ready and every valid output is low, so no port accepts a transfer. The readies rise in the first cycle after reset is released, which is the cycle that begins at the first rising edge of ``clk`` that finds ``rst_n`` high, and a transfer in that cycle is accepted. The unit has one clock domain, so it is always reset as a whole. The core must reset the ROB, the L1D and the address generation with it, because every in-flight load and store is lost.
 
 Register map
 ------------

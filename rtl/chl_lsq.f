@@ -1,6 +1,7 @@
 +incdir+include
 chl_pick_oldest.v
 chl_alloc.v
+chl_sq_search.v
 chl_sq.v
 chl_ldpipe.v
 chl_lq.v

@@ -206,4 +206,307 @@ module chl_sq (
   output [CAUSE_W-1:0] cpl1_cause;
   output [DATA_W-1:0] cpl1_data;
 
+  `include "chl_age.vh"
+
+  localparam [SQ_ENTRIES-1:0] ENTRY_ZERO = 1;
+  localparam [SQ_IDX_W-1:0] INDEX_ONE = 1;
+  localparam [SQ_IDX_W-1:0] LAST_INDEX = SQ_ENTRIES[SQ_IDX_W-1:0] - INDEX_ONE;
+  localparam [LINE_OFF_W:0] OFFSET_ONE = 1;
+
+  // a range that overlaps no load
+  localparam [LINE_OFF_W-1:0] EMPTY_START = {LINE_OFF_W{1'b1}};
+  localparam [LINE_OFF_W-1:0] EMPTY_END = {LINE_OFF_W{1'b0}};
+
+  // entry control state
+  reg [SQ_ENTRIES-1:0] sq_valid;
+  reg [SQ_ENTRIES-1:0] sq_addr_ready;
+  reg [SQ_ENTRIES-1:0] sq_data_ready;
+  reg [SQ_ENTRIES-1:0] sq_range_valid;
+  reg [SQ_ENTRIES-1:0] sq_addr_settled;
+  reg [SQ_ENTRIES-1:0] sq_exc;
+  reg [SQ_ENTRIES-1:0] sq_reported;
+
+  // entry payload
+  reg [SQ_ENTRIES*OP_W-1:0] sq_op;
+  reg [SQ_ENTRIES*ROB_POS_W-1:0] sq_rob;
+  reg [SQ_ENTRIES*LINE_W-1:0] sq_line;
+  reg [SQ_ENTRIES*LINE_OFF_W-1:0] sq_start;
+  reg [SQ_ENTRIES*LINE_OFF_W-1:0] sq_end;
+  reg [SQ_ENTRIES-1:0] sq_split;
+  reg [SQ_ENTRIES*DATA_W-1:0] sq_data;
+  reg [SQ_ENTRIES*CAUSE_W-1:0] sq_cause;
+
+  reg sa_ready;
+  reg sd_ready;
+  reg [SQ_ENTRIES-1:0] sq_kill;
+  reg [SQ_ENTRIES-1:0] sq_store;
+
+  reg cpl0_valid;
+  reg [ROB_POS_W-1:0] cpl0_rob;
+  reg cpl0_exc;
+  reg [CAUSE_W-1:0] cpl0_cause;
+  reg cpl1_valid;
+  reg [ROB_POS_W-1:0] cpl1_rob;
+  reg cpl1_exc;
+  reg [CAUSE_W-1:0] cpl1_cause;
+
+  integer entry;
+
+  // unused for now: the pc index (predictor), the second page (split stores), the head wrap bit
+  wire sq_unused_inputs = ^{alloc_sq_pcidx0, alloc_sq_pcidx1, sa_ppn2, alloc_sq_head[SQ_IDX_W]};
+
+  // port readies
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_ready <= 1'b0;
+      sd_ready <= 1'b0;
+    end else begin
+      sa_ready <= 1'b1;
+      sd_ready <= 1'b1;
+    end
+  end
+
+  wire sa_fire = sa_valid & sa_ready;
+  assign sq_sd_fire = sd_valid & sd_ready;
+
+  // flush
+  always @(*) begin
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      sq_kill[entry] = fl_valid &
+          sq_valid[entry] & ~rob_older(sq_rob[entry*ROB_POS_W+:ROB_POS_W], fl_rob);
+    end
+  end
+
+  // allocation
+  wire [KIND_W-1:0] alloc_kind0 = alloc_sq_op0[OP_KIND_LSB+:KIND_W];
+  wire [KIND_W-1:0] alloc_kind1 = alloc_sq_op1[OP_KIND_LSB+:KIND_W];
+  wire alloc_fence0 = (alloc_kind0 == KIND_FENCE) | (alloc_kind0 == KIND_FENCE_TSO);
+  wire alloc_fence1 = (alloc_kind1 == KIND_FENCE) | (alloc_kind1 == KIND_FENCE_TSO);
+  wire [SQ_ENTRIES-1:0] sq_alloc0_we = {SQ_ENTRIES{alloc_sq_we0}} & (ENTRY_ZERO << alloc_sq_idx0);
+  wire [SQ_ENTRIES-1:0] sq_alloc1_we = {SQ_ENTRIES{alloc_sq_we1}} & (ENTRY_ZERO << alloc_sq_idx1);
+  wire [SQ_ENTRIES-1:0] sq_alloc_we = sq_alloc0_we | sq_alloc1_we;
+
+  // fences never receive an address and start with addr_ready set, to keep loads from waiting
+  // on them
+  wire [SQ_ENTRIES-1:0] sq_alloc_addr_ready = (sq_alloc0_we & {SQ_ENTRIES{alloc_fence0}}) |
+      (sq_alloc1_we & {SQ_ENTRIES{alloc_fence1}});
+
+  // store address
+  wire [SIZE_W-1:0] sa_size = sq_op[sa_idx*OP_W+OP_SIZE_LSB+:SIZE_W];
+  wire [LINE_OFF_W:0] sa_span = (OFFSET_ONE << sa_size) - OFFSET_ONE;
+  wire [LINE_OFF_W:0] sa_last = {1'b0, sa_addr[LINE_OFF_W-1:0]} + sa_span;
+  wire sa_cross = sa_last[LINE_OFF_W];
+  wire sa_exc = sa_fault | sa_cross;
+  wire [CAUSE_W-1:0] sa_exc_cause = sa_fault ? sa_cause : CAUSE_STORE_MISALIGNED;
+  wire [LINE_OFF_W-1:0] sa_start = sa_exc ? EMPTY_START : sa_addr[LINE_OFF_W-1:0];
+  wire [LINE_OFF_W-1:0] sa_end = sa_exc ? EMPTY_END : sa_last[LINE_OFF_W-1:0];
+
+  // a transfer to an entry killed in the same cycle is dropped
+  wire [SQ_ENTRIES-1:0] sq_live = sq_valid & ~sq_kill;
+  wire [SQ_ENTRIES-1:0] sq_sa_we = {SQ_ENTRIES{sa_fire}} & (ENTRY_ZERO << sa_idx) & sq_live;
+  wire [SQ_ENTRIES-1:0] sq_sd_we = {SQ_ENTRIES{sq_sd_fire}} & (ENTRY_ZERO << sd_idx) & sq_live;
+
+  // completion pick
+  wire cpl_first_valid;
+  wire [SQ_ENTRIES-1:0] cpl_first_oh;
+  wire [SQ_IDX_W-1:0] cpl_first_idx;
+  wire cpl_second_valid;
+  wire [SQ_ENTRIES-1:0] cpl_second_oh;
+  wire [SQ_IDX_W-1:0] cpl_second_idx;
+
+  always @(*) begin
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      sq_store[entry] = sq_op[entry*OP_W+OP_KIND_LSB+:KIND_W] == KIND_STORE;
+    end
+  end
+
+  wire [SQ_ENTRIES-1:0] sq_cpl_req = sq_valid & sq_store & ~sq_reported & sq_addr_settled &
+      (sq_data_ready | sq_exc);
+
+  chl_pick_oldest #(
+      .N    (SQ_ENTRIES),
+      .IDX_W(SQ_IDX_W)
+  ) u_cpl_pick (
+      .req         (sq_cpl_req),
+      .head        (alloc_sq_head[SQ_IDX_W-1:0]),
+      .first_valid (cpl_first_valid),
+      .first_oh    (cpl_first_oh),
+      .first_idx   (cpl_first_idx),
+      .second_valid(cpl_second_valid),
+      .second_oh   (cpl_second_oh),
+      .second_idx  (cpl_second_idx)
+  );
+
+  // entry control update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_valid <= {SQ_ENTRIES{1'b0}};
+      sq_addr_ready <= {SQ_ENTRIES{1'b0}};
+      sq_data_ready <= {SQ_ENTRIES{1'b0}};
+      sq_range_valid <= {SQ_ENTRIES{1'b0}};
+      sq_addr_settled <= {SQ_ENTRIES{1'b0}};
+      sq_exc <= {SQ_ENTRIES{1'b0}};
+      sq_reported <= {SQ_ENTRIES{1'b0}};
+    end else begin
+      sq_valid <= (sq_valid & ~sq_kill & ~alloc_sq_commit) | sq_alloc_we;
+      sq_addr_ready <= (sq_addr_ready & ~sq_alloc_we) | sq_alloc_addr_ready | sq_sa_we;
+      sq_data_ready <= (sq_data_ready & ~sq_alloc_we) | sq_sd_we;
+      sq_range_valid <= (sq_range_valid & ~sq_alloc_we) | (sq_sa_we & {SQ_ENTRIES{~sa_exc}});
+      sq_addr_settled <= sq_addr_ready & ~sq_alloc_we;
+      sq_exc <= (sq_exc & ~sq_alloc_we) | (sq_sa_we & {SQ_ENTRIES{sa_exc}});
+      sq_reported <= (sq_reported & ~sq_alloc_we) | cpl_first_oh | cpl_second_oh;
+    end
+  end
+
+  // entry payload update
+  always @(posedge clk) begin
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      if (sq_alloc0_we[entry]) begin
+        sq_op[entry*OP_W+:OP_W] <= alloc_sq_op0;
+        sq_rob[entry*ROB_POS_W+:ROB_POS_W] <= alloc_sq_rob0;
+      end
+      if (sq_alloc1_we[entry]) begin
+        sq_op[entry*OP_W+:OP_W] <= alloc_sq_op1;
+        sq_rob[entry*ROB_POS_W+:ROB_POS_W] <= alloc_sq_rob1;
+      end
+      if (sq_sa_we[entry]) begin
+        sq_line[entry*LINE_W+:LINE_W] <= sa_addr[PA_W-1:LINE_OFF_W];
+        sq_start[entry*LINE_OFF_W+:LINE_OFF_W] <= sa_start;
+        sq_end[entry*LINE_OFF_W+:LINE_OFF_W] <= sa_end;
+        sq_split[entry] <= sa_cross;
+        sq_cause[entry*CAUSE_W+:CAUSE_W] <= sa_exc_cause;
+      end
+      if (sq_sd_we[entry]) begin
+        sq_data[entry*DATA_W+:DATA_W] <= sd_data;
+      end
+    end
+  end
+
+  // load pipe searches
+  chl_sq_search #(
+      .LQ_ENTRIES (LQ_ENTRIES),
+      .SQ_ENTRIES (SQ_ENTRIES),
+      .SB_ENTRIES (SB_ENTRIES),
+      .MDP_ENTRIES(MDP_ENTRIES)
+  ) u_search0 (
+      .lp_s1_search    (lp0_s1_search),
+      .lp_s1_line      (lp0_s1_line),
+      .lp_s1_start     (lp0_s1_start),
+      .lp_s1_end       (lp0_s1_end),
+      .lp_s1_mask      (lp0_s1_mask),
+      .lp_s1_mask_lo   (lp0_s1_mask_lo),
+      .sq_s1_hit       (sq_lp0_s1_hit),
+      .sq_s1_hit_oh    (sq_lp0_s1_hit_oh),
+      .sq_s1_unknown   (sq_lp0_s1_unknown),
+      .lp_s2_sq_sel    (lp0_s2_sq_sel),
+      .sq_s2_rob       (sq_lp0_s2_rob),
+      .sq_s2_kind      (sq_lp0_s2_kind),
+      .sq_s2_start     (sq_lp0_s2_start),
+      .sq_s2_end       (sq_lp0_s2_end),
+      .sq_s2_split     (sq_lp0_s2_split),
+      .sq_s2_data      (sq_lp0_s2_data),
+      .sq_s2_data_ready(sq_lp0_s2_data_ready),
+      .sq_line         (sq_line),
+      .sq_start        (sq_start),
+      .sq_end          (sq_end),
+      .sq_range_valid  (sq_range_valid),
+      .sq_addr_ready   (sq_addr_ready),
+      .sq_rob          (sq_rob),
+      .sq_op           (sq_op),
+      .sq_split        (sq_split),
+      .sq_data         (sq_data),
+      .sq_data_ready   (sq_data_ready)
+  );
+
+  chl_sq_search #(
+      .LQ_ENTRIES (LQ_ENTRIES),
+      .SQ_ENTRIES (SQ_ENTRIES),
+      .SB_ENTRIES (SB_ENTRIES),
+      .MDP_ENTRIES(MDP_ENTRIES)
+  ) u_search1 (
+      .lp_s1_search    (lp1_s1_search),
+      .lp_s1_line      (lp1_s1_line),
+      .lp_s1_start     (lp1_s1_start),
+      .lp_s1_end       (lp1_s1_end),
+      .lp_s1_mask      (lp1_s1_mask),
+      .lp_s1_mask_lo   (lp1_s1_mask_lo),
+      .sq_s1_hit       (sq_lp1_s1_hit),
+      .sq_s1_hit_oh    (sq_lp1_s1_hit_oh),
+      .sq_s1_unknown   (sq_lp1_s1_unknown),
+      .lp_s2_sq_sel    (lp1_s2_sq_sel),
+      .sq_s2_rob       (sq_lp1_s2_rob),
+      .sq_s2_kind      (sq_lp1_s2_kind),
+      .sq_s2_start     (sq_lp1_s2_start),
+      .sq_s2_end       (sq_lp1_s2_end),
+      .sq_s2_split     (sq_lp1_s2_split),
+      .sq_s2_data      (sq_lp1_s2_data),
+      .sq_s2_data_ready(sq_lp1_s2_data_ready),
+      .sq_line         (sq_line),
+      .sq_start        (sq_start),
+      .sq_end          (sq_end),
+      .sq_range_valid  (sq_range_valid),
+      .sq_addr_ready   (sq_addr_ready),
+      .sq_rob          (sq_rob),
+      .sq_op           (sq_op),
+      .sq_split        (sq_split),
+      .sq_data         (sq_data),
+      .sq_data_ready   (sq_data_ready)
+  );
+
+  // head entries for commit
+  wire [SQ_IDX_W-1:0] head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
+  wire [SQ_IDX_W-1:0] head1_idx = (head0_idx == LAST_INDEX) ? {SQ_IDX_W{1'b0}} : head0_idx + INDEX_ONE;
+
+  assign sq_head0_op = sq_op[head0_idx*OP_W+:OP_W];
+  assign sq_head0_rob = sq_rob[head0_idx*ROB_POS_W+:ROB_POS_W];
+  assign sq_head0_line = sq_line[head0_idx*LINE_W+:LINE_W];
+  assign sq_head0_start = sq_start[head0_idx*LINE_OFF_W+:LINE_OFF_W];
+  assign sq_head0_end = sq_end[head0_idx*LINE_OFF_W+:LINE_OFF_W];
+  assign sq_head0_split = sq_split[head0_idx];
+  assign sq_head0_data = sq_data[head0_idx*DATA_W+:DATA_W];
+
+  assign sq_head1_op = sq_op[head1_idx*OP_W+:OP_W];
+  assign sq_head1_rob = sq_rob[head1_idx*ROB_POS_W+:ROB_POS_W];
+  assign sq_head1_line = sq_line[head1_idx*LINE_W+:LINE_W];
+  assign sq_head1_start = sq_start[head1_idx*LINE_OFF_W+:LINE_OFF_W];
+  assign sq_head1_end = sq_end[head1_idx*LINE_OFF_W+:LINE_OFF_W];
+  assign sq_head1_split = sq_split[head1_idx];
+  assign sq_head1_data = sq_data[head1_idx*DATA_W+:DATA_W];
+
+  // completion outputs
+  wire cpl_first_killed = |(cpl_first_oh & sq_kill);
+  wire cpl_second_killed = |(cpl_second_oh & sq_kill);
+
+  // a store picked in the cycle it is killed is dropped here rather than kept out of the pick,
+  // which keeps the flush compare off the pick path
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl0_valid <= 1'b0;
+      cpl0_rob   <= {ROB_POS_W{1'b0}};
+      cpl0_exc   <= 1'b0;
+      cpl0_cause <= {CAUSE_W{1'b0}};
+      cpl1_valid <= 1'b0;
+      cpl1_rob   <= {ROB_POS_W{1'b0}};
+      cpl1_exc   <= 1'b0;
+      cpl1_cause <= {CAUSE_W{1'b0}};
+    end else begin
+      cpl0_valid <= cpl_first_valid & ~cpl_first_killed;
+      cpl1_valid <= cpl_second_valid & ~cpl_second_killed;
+      if (cpl_first_valid) begin
+        cpl0_rob   <= sq_rob[cpl_first_idx*ROB_POS_W+:ROB_POS_W];
+        cpl0_exc   <= sq_exc[cpl_first_idx];
+        cpl0_cause <= sq_cause[cpl_first_idx*CAUSE_W+:CAUSE_W];
+      end
+      if (cpl_second_valid) begin
+        cpl1_rob   <= sq_rob[cpl_second_idx*ROB_POS_W+:ROB_POS_W];
+        cpl1_exc   <= sq_exc[cpl_second_idx];
+        cpl1_cause <= sq_cause[cpl_second_idx*CAUSE_W+:CAUSE_W];
+      end
+    end
+  end
+
+  // stores have no result
+  assign cpl0_data = {DATA_W{1'b0}};
+  assign cpl1_data = {DATA_W{1'b0}};
+
 endmodule

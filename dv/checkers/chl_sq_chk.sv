@@ -1,0 +1,620 @@
+module chl_sq_chk (
+    clk,
+    rst_n,
+    alloc_sq_we0,
+    alloc_sq_idx0,
+    alloc_sq_rob0,
+    alloc_sq_op0,
+    alloc_sq_pcidx0,
+    alloc_sq_we1,
+    alloc_sq_idx1,
+    alloc_sq_rob1,
+    alloc_sq_op1,
+    alloc_sq_pcidx1,
+    alloc_sq_head,
+    alloc_sq_commit,
+    sa_valid,
+    sa_ready,
+    sa_idx,
+    sa_addr,
+    sa_ppn2,
+    sa_fault,
+    sa_cause,
+    sd_valid,
+    sd_ready,
+    sd_idx,
+    sd_data,
+    sq_sd_fire,
+    fl_valid,
+    fl_rob,
+    sq_kill,
+    lp0_s1_search,
+    lp0_s1_line,
+    lp0_s1_start,
+    lp0_s1_end,
+    lp0_s1_mask,
+    lp0_s1_mask_lo,
+    sq_lp0_s1_hit,
+    sq_lp0_s1_hit_oh,
+    sq_lp0_s1_unknown,
+    lp0_s2_sq_sel,
+    sq_lp0_s2_rob,
+    sq_lp0_s2_kind,
+    sq_lp0_s2_start,
+    sq_lp0_s2_end,
+    sq_lp0_s2_split,
+    sq_lp0_s2_data,
+    sq_lp0_s2_data_ready,
+    lp1_s1_search,
+    lp1_s1_line,
+    lp1_s1_start,
+    lp1_s1_end,
+    lp1_s1_mask,
+    lp1_s1_mask_lo,
+    sq_lp1_s1_hit,
+    sq_lp1_s1_hit_oh,
+    sq_lp1_s1_unknown,
+    lp1_s2_sq_sel,
+    sq_lp1_s2_rob,
+    sq_lp1_s2_kind,
+    sq_lp1_s2_start,
+    sq_lp1_s2_end,
+    sq_lp1_s2_split,
+    sq_lp1_s2_data,
+    sq_lp1_s2_data_ready,
+    sq_addr_ready,
+    sq_data_ready,
+    sq_head0_op,
+    sq_head0_rob,
+    sq_head0_line,
+    sq_head0_start,
+    sq_head0_end,
+    sq_head0_split,
+    sq_head0_data,
+    sq_head1_op,
+    sq_head1_rob,
+    sq_head1_line,
+    sq_head1_start,
+    sq_head1_end,
+    sq_head1_split,
+    sq_head1_data,
+    cpl0_valid,
+    cpl0_rob,
+    cpl0_exc,
+    cpl0_cause,
+    cpl0_data,
+    cpl1_valid,
+    cpl1_rob,
+    cpl1_exc,
+    cpl1_cause,
+    cpl1_data,
+    sq_valid
+);
+  parameter LQ_ENTRIES = 96;
+  parameter SQ_ENTRIES = 64;
+  parameter SB_ENTRIES = 16;
+  parameter MDP_ENTRIES = 1024;
+
+  `include "chl_defs.vh"
+  `include "chl_age.vh"
+
+  input clk;
+  input rst_n;
+
+  // allocation
+  input alloc_sq_we0;
+  input [SQ_IDX_W-1:0] alloc_sq_idx0;
+  input [ROB_POS_W-1:0] alloc_sq_rob0;
+  input [OP_W-1:0] alloc_sq_op0;
+  input [MDP_IDX_W-1:0] alloc_sq_pcidx0;
+  input alloc_sq_we1;
+  input [SQ_IDX_W-1:0] alloc_sq_idx1;
+  input [ROB_POS_W-1:0] alloc_sq_rob1;
+  input [OP_W-1:0] alloc_sq_op1;
+  input [MDP_IDX_W-1:0] alloc_sq_pcidx1;
+  input [SQ_PTR_W-1:0] alloc_sq_head;
+  input [SQ_ENTRIES-1:0] alloc_sq_commit;
+
+  // store address and data
+  input sa_valid;
+  input sa_ready;
+  input [SQ_IDX_W-1:0] sa_idx;
+  input [PA_W-1:0] sa_addr;
+  input [PPN_W-1:0] sa_ppn2;
+  input sa_fault;
+  input [CAUSE_W-1:0] sa_cause;
+  input sd_valid;
+  input sd_ready;
+  input [SQ_IDX_W-1:0] sd_idx;
+  input [DATA_W-1:0] sd_data;
+  input sq_sd_fire;
+
+  // flush
+  input fl_valid;
+  input [ROB_POS_W-1:0] fl_rob;
+  input [SQ_ENTRIES-1:0] sq_kill;
+
+  // load pipe 0 search and read
+  input lp0_s1_search;
+  input [LINE_W-1:0] lp0_s1_line;
+  input [LINE_OFF_W-1:0] lp0_s1_start;
+  input [LINE_OFF_W-1:0] lp0_s1_end;
+  input [SQ_ENTRIES-1:0] lp0_s1_mask;
+  input [SQ_ENTRIES-1:0] lp0_s1_mask_lo;
+  input sq_lp0_s1_hit;
+  input [SQ_ENTRIES-1:0] sq_lp0_s1_hit_oh;
+  input sq_lp0_s1_unknown;
+  input [SQ_ENTRIES-1:0] lp0_s2_sq_sel;
+  input [ROB_POS_W-1:0] sq_lp0_s2_rob;
+  input [KIND_W-1:0] sq_lp0_s2_kind;
+  input [LINE_OFF_W-1:0] sq_lp0_s2_start;
+  input [LINE_OFF_W-1:0] sq_lp0_s2_end;
+  input sq_lp0_s2_split;
+  input [DATA_W-1:0] sq_lp0_s2_data;
+  input sq_lp0_s2_data_ready;
+
+  // load pipe 1 search and read
+  input lp1_s1_search;
+  input [LINE_W-1:0] lp1_s1_line;
+  input [LINE_OFF_W-1:0] lp1_s1_start;
+  input [LINE_OFF_W-1:0] lp1_s1_end;
+  input [SQ_ENTRIES-1:0] lp1_s1_mask;
+  input [SQ_ENTRIES-1:0] lp1_s1_mask_lo;
+  input sq_lp1_s1_hit;
+  input [SQ_ENTRIES-1:0] sq_lp1_s1_hit_oh;
+  input sq_lp1_s1_unknown;
+  input [SQ_ENTRIES-1:0] lp1_s2_sq_sel;
+  input [ROB_POS_W-1:0] sq_lp1_s2_rob;
+  input [KIND_W-1:0] sq_lp1_s2_kind;
+  input [LINE_OFF_W-1:0] sq_lp1_s2_start;
+  input [LINE_OFF_W-1:0] sq_lp1_s2_end;
+  input sq_lp1_s2_split;
+  input [DATA_W-1:0] sq_lp1_s2_data;
+  input sq_lp1_s2_data_ready;
+
+  // entry state
+  input [SQ_ENTRIES-1:0] sq_addr_ready;
+  input [SQ_ENTRIES-1:0] sq_data_ready;
+
+  // head entry 0
+  input [OP_W-1:0] sq_head0_op;
+  input [ROB_POS_W-1:0] sq_head0_rob;
+  input [LINE_W-1:0] sq_head0_line;
+  input [LINE_OFF_W-1:0] sq_head0_start;
+  input [LINE_OFF_W-1:0] sq_head0_end;
+  input sq_head0_split;
+  input [DATA_W-1:0] sq_head0_data;
+
+  // head entry 1
+  input [OP_W-1:0] sq_head1_op;
+  input [ROB_POS_W-1:0] sq_head1_rob;
+  input [LINE_W-1:0] sq_head1_line;
+  input [LINE_OFF_W-1:0] sq_head1_start;
+  input [LINE_OFF_W-1:0] sq_head1_end;
+  input sq_head1_split;
+  input [DATA_W-1:0] sq_head1_data;
+
+  // completion 0
+  input cpl0_valid;
+  input [ROB_POS_W-1:0] cpl0_rob;
+  input cpl0_exc;
+  input [CAUSE_W-1:0] cpl0_cause;
+  input [DATA_W-1:0] cpl0_data;
+
+  // completion 1
+  input cpl1_valid;
+  input [ROB_POS_W-1:0] cpl1_rob;
+  input cpl1_exc;
+  input [CAUSE_W-1:0] cpl1_cause;
+  input [DATA_W-1:0] cpl1_data;
+
+  // entry valid bits of the queue
+  input [SQ_ENTRIES-1:0] sq_valid;
+
+  localparam [SQ_ENTRIES-1:0] ENTRY_ZERO = 1;
+  localparam [LINE_OFF_W:0] OFFSET_ONE = 1;
+
+  // queue model built from the ports
+  logic [SQ_ENTRIES-1:0] shadow_valid;
+  logic [SQ_ENTRIES-1:0] shadow_fence;
+  logic [SQ_ENTRIES-1:0] shadow_wants_data;
+  logic [SQ_ENTRIES-1:0] shadow_has_addr;
+  logic [SQ_ENTRIES-1:0] shadow_has_data;
+  logic [SQ_ENTRIES-1:0] shadow_exc;
+  logic [SQ_ENTRIES-1:0] shadow_completed;
+  logic [SQ_ENTRIES-1:0] shadow_committed_last;
+  logic [SQ_ENTRIES-1:0] killed_last;
+  logic [ROB_POS_W-1:0] shadow_rob[SQ_ENTRIES];
+  logic [SIZE_W-1:0] shadow_size[SQ_ENTRIES];
+  logic [CAUSE_W-1:0] shadow_cause[SQ_ENTRIES];
+  longint unsigned cycle;
+  longint unsigned addr_cycle[SQ_ENTRIES];
+  longint unsigned data_cycle[SQ_ENTRIES];
+
+  logic sa_fire;
+  logic sd_fire;
+  logic [SQ_ENTRIES-1:0] alloc0_sel;
+  logic [SQ_ENTRIES-1:0] alloc1_sel;
+  logic [SQ_ENTRIES-1:0] alloc_sel;
+  logic [SQ_ENTRIES-1:0] sa_write;
+  logic [SQ_ENTRIES-1:0] sd_write;
+  logic [SQ_ENTRIES-1:0] expected_kill;
+  logic [SQ_ENTRIES-1:0] cpl0_entry;
+  logic [SQ_ENTRIES-1:0] cpl1_entry;
+  logic [SQ_ENTRIES-1:0] cpl_allowed;
+  logic [CAUSE_W-1:0] cpl0_expected_cause;
+  logic [CAUSE_W-1:0] cpl1_expected_cause;
+  logic cpl_in_order;
+  logic [LINE_OFF_W:0] sa_last;
+  logic sa_expected_exc;
+  logic [SQ_IDX_W-1:0] head0_idx;
+  logic [SQ_IDX_W-1:0] head1_idx;
+
+  function automatic logic kind_fence(input logic [OP_W-1:0] op);
+    return op[OP_KIND_LSB+:KIND_W] == KIND_FENCE || op[OP_KIND_LSB+:KIND_W] == KIND_FENCE_TSO;
+  endfunction
+
+  function automatic logic kind_wants_data(input logic [OP_W-1:0] op);
+    logic [KIND_W-1:0] kind;
+    kind = op[OP_KIND_LSB+:KIND_W];
+    return kind == KIND_STORE || kind == KIND_SC || kind == KIND_AMO;
+  endfunction
+
+  // transfers of this cycle
+  always_comb begin
+    sa_fire = sa_valid && sa_ready;
+    sd_fire = sd_valid && sd_ready;
+    alloc0_sel = alloc_sq_we0 ? ENTRY_ZERO << alloc_sq_idx0 : '0;
+    alloc1_sel = alloc_sq_we1 ? ENTRY_ZERO << alloc_sq_idx1 : '0;
+    alloc_sel = alloc0_sel | alloc1_sel;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      expected_kill[e] = fl_valid && shadow_valid[e] && !rob_older(shadow_rob[e], fl_rob);
+    end
+    sa_write = sa_fire ? (ENTRY_ZERO << sa_idx) & shadow_valid & ~expected_kill : '0;
+    sd_write = sd_fire ? (ENTRY_ZERO << sd_idx) & shadow_valid & ~expected_kill : '0;
+    sa_last = {1'b0, sa_addr[LINE_OFF_W-1:0]} + (OFFSET_ONE << shadow_size[sa_idx]) - OFFSET_ONE;
+    sa_expected_exc = sa_fault || sa_last[LINE_OFF_W];
+    head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
+    head1_idx = (int'(head0_idx) == SQ_ENTRIES - 1) ? '0 : head0_idx + 1'b1;
+  end
+
+  // completions of this cycle
+  always_comb begin
+    cpl0_expected_cause = '0;
+    cpl1_expected_cause = '0;
+    cpl_in_order = rob_older(cpl0_rob, cpl1_rob);
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      cpl0_entry[e] = shadow_valid[e] && shadow_rob[e] == cpl0_rob;
+      cpl1_entry[e] = shadow_valid[e] && shadow_rob[e] == cpl1_rob;
+      cpl_allowed[e] = shadow_has_addr[e] && cycle >= addr_cycle[e] + 3 &&
+          (shadow_exc[e] || (shadow_has_data[e] && cycle >= data_cycle[e] + 2));
+      if (cpl0_entry[e]) cpl0_expected_cause = shadow_cause[e];
+      if (cpl1_entry[e]) cpl1_expected_cause = shadow_cause[e];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      shadow_valid <= '0;
+      shadow_fence <= '0;
+      shadow_wants_data <= '0;
+      shadow_has_addr <= '0;
+      shadow_has_data <= '0;
+      shadow_exc <= '0;
+      shadow_completed <= '0;
+      shadow_committed_last <= '0;
+      killed_last <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      shadow_committed_last <= alloc_sq_commit;
+      killed_last <= sq_kill;
+      shadow_valid <= (shadow_valid & ~expected_kill & ~alloc_sq_commit) | alloc_sel;
+      shadow_has_addr <= (shadow_has_addr & ~alloc_sel) | sa_write;
+      shadow_has_data <= (shadow_has_data & ~alloc_sel) | sd_write;
+      shadow_exc <= (shadow_exc & ~alloc_sel) | (sa_expected_exc ? sa_write : '0);
+      shadow_completed <= (shadow_completed & ~alloc_sel) | (cpl0_valid ? cpl0_entry : '0) |
+          (cpl1_valid ? cpl1_entry : '0);
+      for (int e = 0; e < SQ_ENTRIES; e++) begin
+        if (alloc0_sel[e]) begin
+          shadow_rob[e] <= alloc_sq_rob0;
+          shadow_size[e] <= alloc_sq_op0[OP_SIZE_LSB+:SIZE_W];
+          shadow_fence[e] <= kind_fence(alloc_sq_op0);
+          shadow_wants_data[e] <= kind_wants_data(alloc_sq_op0);
+        end
+        if (alloc1_sel[e]) begin
+          shadow_rob[e] <= alloc_sq_rob1;
+          shadow_size[e] <= alloc_sq_op1[OP_SIZE_LSB+:SIZE_W];
+          shadow_fence[e] <= kind_fence(alloc_sq_op1);
+          shadow_wants_data[e] <= kind_wants_data(alloc_sq_op1);
+        end
+        if (sa_write[e]) begin
+          addr_cycle[e]   <= cycle;
+          shadow_cause[e] <= sa_fault ? sa_cause : CAUSE_STORE_MISALIGNED;
+        end
+        if (sd_write[e]) data_cycle[e] <= cycle;
+      end
+    end
+  end
+
+  // store address and data ports
+  sa_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> sa_ready !== 1'b1 && sd_ready !== 1'b1)
+  else $error("sa_ready or sd_ready high in reset");
+
+  ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> sa_ready && sd_ready)
+  else $error("sa_ready or sd_ready low after reset");
+
+  sd_fire_output :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_sd_fire == sd_fire)
+  else $error("sq_sd_fire is not sd_valid & sd_ready");
+
+  sd_to_waiting_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sd_fire |-> shadow_valid[sd_idx] && shadow_wants_data[sd_idx] && !shadow_has_data[sd_idx])
+  else $error("store data for sq entry %0d, which does not expect data", sd_idx);
+
+  sa_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sa_fire |-> shadow_valid[sa_idx] && !shadow_fence[sa_idx] && !shadow_has_addr[sa_idx])
+  else $error("store address for sq entry %0d, which does not expect one", sa_idx);
+
+  // allocation and commit
+  alloc_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_we1 |-> alloc_sq_we0 && alloc_sq_idx1 != alloc_sq_idx0)
+  else $error("sq allocation slot 1 without slot 0");
+
+  alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_sel & (shadow_valid | shadow_committed_last)) == '0)
+  else $error("sq allocation of a busy entry or one committed in the previous cycle");
+
+  alloc_not_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> alloc_sel == '0)
+  else $error("sq allocation in a flush cycle");
+
+  commit_completed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_sq_commit & ~(shadow_valid & (shadow_completed | (cpl0_valid ? cpl0_entry : '0) |
+      (cpl1_valid ? cpl1_entry : '0)))) == '0)
+  else $error("sq commit of an entry that is not valid or has not completed");
+
+  commit_no_exception :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_sq_commit & shadow_exc) == '0)
+  else $error("sq commit of an entry that completed with an exception");
+
+  commit_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_sq_commit & expected_kill) == '0)
+  else $error("flush kills an sq entry that commits in the same cycle");
+
+  // entry state
+  valid_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_valid == shadow_valid)
+  else $error("sq valid bits %h, expected %h", sq_valid, shadow_valid);
+
+  addr_ready_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((sq_addr_ready ^ (shadow_has_addr | shadow_fence)) & shadow_valid) == '0)
+  else $error("sq_addr_ready does not follow the address transfers");
+
+  data_ready_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((sq_data_ready ^ shadow_has_data) & shadow_valid) == '0)
+  else $error("sq_data_ready does not follow the data transfers");
+
+  // flush
+  kill_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_kill == expected_kill)
+  else $error("sq_kill %h, expected %h", sq_kill, expected_kill);
+
+  killed_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) (sq_valid & killed_last) == '0)
+  else $error("killed sq entries %h still valid", sq_valid & killed_last);
+
+  // head read ports
+  head0_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid[head0_idx] |-> sq_head0_rob == shadow_rob[head0_idx])
+  else $error("sq_head0_rob %h is not the rob of entry %0d", sq_head0_rob, head0_idx);
+
+  head1_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid[head1_idx] |-> sq_head1_rob == shadow_rob[head1_idx])
+  else $error("sq_head1_rob %h is not the rob of entry %0d", sq_head1_rob, head1_idx);
+
+  // load searches
+  lp0_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      sq_lp0_s1_hit_oh
+  ) && sq_lp0_s1_hit == (sq_lp0_s1_hit_oh != '0))
+  else $error("pipe 0 sq hit vector %h is not one-hot or disagrees with the hit", sq_lp0_s1_hit_oh);
+
+  lp0_hit_older_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sq_lp0_s1_hit_oh & ~(lp0_s1_mask & sq_addr_ready)) == '0)
+  else $error("pipe 0 sq hit outside mask & addr_ready");
+
+  lp0_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lp0_s1_search |-> !sq_lp0_s1_hit && !sq_lp0_s1_unknown)
+  else $error("pipe 0 sq search result without a search");
+
+  lp1_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      sq_lp1_s1_hit_oh
+  ) && sq_lp1_s1_hit == (sq_lp1_s1_hit_oh != '0))
+  else $error("pipe 1 sq hit vector %h is not one-hot or disagrees with the hit", sq_lp1_s1_hit_oh);
+
+  lp1_hit_older_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sq_lp1_s1_hit_oh & ~(lp1_s1_mask & sq_addr_ready)) == '0)
+  else $error("pipe 1 sq hit outside mask & addr_ready");
+
+  lp1_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lp1_s1_search |-> !sq_lp1_s1_hit && !sq_lp1_s1_unknown)
+  else $error("pipe 1 sq search result without a search");
+
+  // completion
+  cpl0_live :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl0_valid |-> $onehot(cpl0_entry))
+  else $error("cpl0 rob %h names no live sq entry", cpl0_rob);
+
+  cpl0_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl0_valid |-> (cpl0_entry & ~cpl_allowed) == '0)
+  else $error("cpl0 rob %h before address + 2 or data + 1 cycles", cpl0_rob);
+
+  cpl0_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl0_valid |-> (cpl0_entry & shadow_completed) == '0)
+  else $error("cpl0 rob %h completes a second time", cpl0_rob);
+
+  cpl0_exception :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl0_valid |-> cpl0_exc == ((cpl0_entry & shadow_exc) != '0) &&
+      (!cpl0_exc || cpl0_cause == cpl0_expected_cause) && cpl0_data == '0)
+  else $error("cpl0 rob %h exc %b cause %0d data %h", cpl0_rob, cpl0_exc, cpl0_cause, cpl0_data);
+
+  cpl1_live :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> $onehot(cpl1_entry))
+  else $error("cpl1 rob %h names no live sq entry", cpl1_rob);
+
+  cpl1_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl1_valid |-> (cpl1_entry & ~cpl_allowed) == '0)
+  else $error("cpl1 rob %h before address + 2 or data + 1 cycles", cpl1_rob);
+
+  cpl1_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl1_valid |-> (cpl1_entry & shadow_completed) == '0)
+  else $error("cpl1 rob %h completes a second time", cpl1_rob);
+
+  cpl1_exception :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl1_valid |-> cpl1_exc == ((cpl1_entry & shadow_exc) != '0) &&
+      (!cpl1_exc || cpl1_cause == cpl1_expected_cause) && cpl1_data == '0)
+  else $error("cpl1 rob %h exc %b cause %0d data %h", cpl1_rob, cpl1_exc, cpl1_cause, cpl1_data);
+
+  cpl_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> cpl0_valid && cpl_in_order)
+  else $error("cpl1 rob %h without an older cpl0", cpl1_rob);
+
+  // cases worth seeing
+  two_completions :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl0_valid && cpl1_valid);
+
+  lp0_hit_above_position :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (sq_lp0_s1_hit_oh & lp0_s1_mask & ~lp0_s1_mask_lo) != '0);
+
+  lp0_hit_below_position :
+  cover property (@(posedge clk) disable iff (!rst_n) (sq_lp0_s1_hit_oh & lp0_s1_mask_lo) != '0);
+
+  address_to_killed_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) sa_fire && expected_kill[sa_idx]);
+
+  data_to_killed_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) sd_fire && expected_kill[sd_idx]);
+
+endmodule
+
+bind chl_sq chl_sq_chk #(
+    .LQ_ENTRIES (LQ_ENTRIES),
+    .SQ_ENTRIES (SQ_ENTRIES),
+    .SB_ENTRIES (SB_ENTRIES),
+    .MDP_ENTRIES(MDP_ENTRIES)
+) u_chl_sq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_sq_we0(alloc_sq_we0),
+    .alloc_sq_idx0(alloc_sq_idx0),
+    .alloc_sq_rob0(alloc_sq_rob0),
+    .alloc_sq_op0(alloc_sq_op0),
+    .alloc_sq_pcidx0(alloc_sq_pcidx0),
+    .alloc_sq_we1(alloc_sq_we1),
+    .alloc_sq_idx1(alloc_sq_idx1),
+    .alloc_sq_rob1(alloc_sq_rob1),
+    .alloc_sq_op1(alloc_sq_op1),
+    .alloc_sq_pcidx1(alloc_sq_pcidx1),
+    .alloc_sq_head(alloc_sq_head),
+    .alloc_sq_commit(alloc_sq_commit),
+    .sa_valid(sa_valid),
+    .sa_ready(sa_ready),
+    .sa_idx(sa_idx),
+    .sa_addr(sa_addr),
+    .sa_ppn2(sa_ppn2),
+    .sa_fault(sa_fault),
+    .sa_cause(sa_cause),
+    .sd_valid(sd_valid),
+    .sd_ready(sd_ready),
+    .sd_idx(sd_idx),
+    .sd_data(sd_data),
+    .sq_sd_fire(sq_sd_fire),
+    .fl_valid(fl_valid),
+    .fl_rob(fl_rob),
+    .sq_kill(sq_kill),
+    .lp0_s1_search(lp0_s1_search),
+    .lp0_s1_line(lp0_s1_line),
+    .lp0_s1_start(lp0_s1_start),
+    .lp0_s1_end(lp0_s1_end),
+    .lp0_s1_mask(lp0_s1_mask),
+    .lp0_s1_mask_lo(lp0_s1_mask_lo),
+    .sq_lp0_s1_hit(sq_lp0_s1_hit),
+    .sq_lp0_s1_hit_oh(sq_lp0_s1_hit_oh),
+    .sq_lp0_s1_unknown(sq_lp0_s1_unknown),
+    .lp0_s2_sq_sel(lp0_s2_sq_sel),
+    .sq_lp0_s2_rob(sq_lp0_s2_rob),
+    .sq_lp0_s2_kind(sq_lp0_s2_kind),
+    .sq_lp0_s2_start(sq_lp0_s2_start),
+    .sq_lp0_s2_end(sq_lp0_s2_end),
+    .sq_lp0_s2_split(sq_lp0_s2_split),
+    .sq_lp0_s2_data(sq_lp0_s2_data),
+    .sq_lp0_s2_data_ready(sq_lp0_s2_data_ready),
+    .lp1_s1_search(lp1_s1_search),
+    .lp1_s1_line(lp1_s1_line),
+    .lp1_s1_start(lp1_s1_start),
+    .lp1_s1_end(lp1_s1_end),
+    .lp1_s1_mask(lp1_s1_mask),
+    .lp1_s1_mask_lo(lp1_s1_mask_lo),
+    .sq_lp1_s1_hit(sq_lp1_s1_hit),
+    .sq_lp1_s1_hit_oh(sq_lp1_s1_hit_oh),
+    .sq_lp1_s1_unknown(sq_lp1_s1_unknown),
+    .lp1_s2_sq_sel(lp1_s2_sq_sel),
+    .sq_lp1_s2_rob(sq_lp1_s2_rob),
+    .sq_lp1_s2_kind(sq_lp1_s2_kind),
+    .sq_lp1_s2_start(sq_lp1_s2_start),
+    .sq_lp1_s2_end(sq_lp1_s2_end),
+    .sq_lp1_s2_split(sq_lp1_s2_split),
+    .sq_lp1_s2_data(sq_lp1_s2_data),
+    .sq_lp1_s2_data_ready(sq_lp1_s2_data_ready),
+    .sq_addr_ready(sq_addr_ready),
+    .sq_data_ready(sq_data_ready),
+    .sq_head0_op(sq_head0_op),
+    .sq_head0_rob(sq_head0_rob),
+    .sq_head0_line(sq_head0_line),
+    .sq_head0_start(sq_head0_start),
+    .sq_head0_end(sq_head0_end),
+    .sq_head0_split(sq_head0_split),
+    .sq_head0_data(sq_head0_data),
+    .sq_head1_op(sq_head1_op),
+    .sq_head1_rob(sq_head1_rob),
+    .sq_head1_line(sq_head1_line),
+    .sq_head1_start(sq_head1_start),
+    .sq_head1_end(sq_head1_end),
+    .sq_head1_split(sq_head1_split),
+    .sq_head1_data(sq_head1_data),
+    .cpl0_valid(cpl0_valid),
+    .cpl0_rob(cpl0_rob),
+    .cpl0_exc(cpl0_exc),
+    .cpl0_cause(cpl0_cause),
+    .cpl0_data(cpl0_data),
+    .cpl1_valid(cpl1_valid),
+    .cpl1_rob(cpl1_rob),
+    .cpl1_exc(cpl1_exc),
+    .cpl1_cause(cpl1_cause),
+    .cpl1_data(cpl1_data),
+    .sq_valid(sq_valid)
+);
