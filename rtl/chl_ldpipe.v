@@ -180,4 +180,426 @@ module chl_ldpipe (
   output lp_ev_replay;
   output [WAIT_W-1:0] lp_ev_wait;
 
+  `include "chl_age.vh"
+
+  localparam BYTE_W = 8;
+  localparam HALF_W = 16;
+  localparam WORD_W = 32;
+  localparam FILL_SET_W = 1 << MSHR_TAG_W;
+
+  // last byte offset of an access of each size
+  function [LINE_OFF_W:0] size_span;
+    input [SIZE_W-1:0] size;
+    begin
+      case (size)
+        SIZE_BYTE: size_span = 7'd0;
+        SIZE_HALF: size_span = 7'd1;
+        SIZE_WORD: size_span = 7'd3;
+        default:   size_span = 7'd7;
+      endcase
+    end
+  endfunction
+
+  function [FILL_SET_W-1:0] fill_decode;
+    input valid;
+    input [MSHR_TAG_W-1:0] tag;
+    integer t;
+    begin
+      for (t = 0; t < FILL_SET_W; t = t + 1) begin
+        fill_decode[t] = valid && (tag == t[MSHR_TAG_W-1:0]);
+      end
+    end
+  endfunction
+
+  reg la_ready;
+  reg lp_s1_valid;
+  reg lp_s1_search;
+  reg [LQ_IDX_W-1:0] lp_s1_idx;
+  reg [LINE_W-1:0] lp_s1_line;
+  reg [LINE_OFF_W-1:0] lp_s1_start;
+  reg [LINE_OFF_W-1:0] lp_s1_end;
+  reg [SQ_ENTRIES-1:0] lp_s1_mask;
+  reg [SQ_ENTRIES-1:0] lp_s1_mask_lo;
+  reg l1_req_valid;
+  reg [PA_W-1:0] l1_req_addr;
+  reg [SIZE_W-1:0] l1_req_size;
+  reg wb_valid;
+  reg [ROB_POS_W-1:0] wb_rob;
+  reg [LQ_IDX_W-1:0] wb_idx;
+  reg [DATA_W-1:0] wb_data;
+  reg wb_exc;
+  reg [CAUSE_W-1:0] wb_cause;
+
+  // s0 source select
+  wire lp_s0_port = la_valid & la_ready;
+  wire lp_s0_take = rp_s0_valid | lp_s0_port;
+  wire lp_s0_kill = fl_valid & ~rob_older(lq_rd_rob, fl_rob);
+  wire lp_s0_valid = lp_s0_take & ~lp_s0_kill;
+
+  assign lp_s0_idx = rp_s0_valid ? rp_s0_idx : la_idx;
+
+  // s0 address and byte range
+  wire [SIZE_W-1:0] lp_s0_size = lq_rd_op[OP_SIZE_LSB+:SIZE_W];
+  wire lp_s0_fault = ~rp_s0_valid & la_fault;
+  wire [LINE_W-1:0] lp_s0_line = rp_s0_valid ? lq_rd_line : la_addr[PA_W-1:LINE_OFF_W];
+  wire [LINE_OFF_W-1:0] lp_s0_start = rp_s0_valid ? lq_rd_start : la_addr[LINE_OFF_W-1:0];
+  wire [LINE_OFF_W:0] lp_s0_last = {1'b0, lp_s0_start} + size_span(lp_s0_size);
+  wire lp_s0_cross = lp_s0_last[LINE_OFF_W];
+  wire [LINE_OFF_W-1:0] lp_s0_end = rp_s0_valid ? lq_rd_end : lp_s0_last[LINE_OFF_W-1:0];
+
+  // s0 older stores below the load's own sq position
+  reg [SQ_ENTRIES-1:0] lp_s0_below;
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      lp_s0_below[entry] = entry < lq_rd_sqpos[SQ_IDX_W-1:0];
+    end
+  end
+
+  wire [SQ_ENTRIES-1:0] lp_s0_mask_lo = lq_rd_mask & lp_s0_below;
+
+  // s0 to s1
+  reg [ROB_POS_W-1:0] lp_s1_rob;
+  reg [SIZE_W-1:0] lp_s1_size;
+  reg lp_s1_signed;
+  reg lp_s1_fault;
+  reg lp_s1_cross;
+  reg [CAUSE_W-1:0] lp_s1_cause;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      la_ready <= 1'b0;
+      lp_s1_valid <= 1'b0;
+      lp_s1_search <= 1'b0;
+      l1_req_valid <= 1'b0;
+      lp_s1_fault <= 1'b0;
+      lp_s1_cross <= 1'b0;
+    end else begin
+      la_ready <= ~rp_pick;
+      lp_s1_valid <= lp_s0_valid;
+      lp_s1_search <= lp_s0_valid & ~lp_s0_fault & ~lp_s0_cross;
+      l1_req_valid <= lp_s0_valid & ~lp_s0_fault & ~lp_s0_cross;
+      lp_s1_fault <= lp_s0_fault;
+      lp_s1_cross <= lp_s0_cross;
+    end
+  end
+
+  always @(posedge clk) begin
+    lp_s1_idx <= lp_s0_idx;
+    lp_s1_rob <= lq_rd_rob;
+    lp_s1_line <= lp_s0_line;
+    lp_s1_start <= lp_s0_start;
+    lp_s1_end <= lp_s0_end;
+    lp_s1_mask <= lq_rd_mask;
+    lp_s1_mask_lo <= lp_s0_mask_lo;
+    lp_s1_size <= lp_s0_size;
+    lp_s1_signed <= lq_rd_op[OP_SIGNED_BIT];
+    lp_s1_cause <= la_cause;
+  end
+
+  // keep a second copy of the address for the l1d to split the search fan-out
+  always @(posedge clk) begin
+    l1_req_addr <= {lp_s0_line, lp_s0_start};
+    l1_req_size <= lp_s0_size;
+  end
+
+  // s1 flush and load bytes
+  wire lp_s1_kill = fl_valid & ~rob_older(lp_s1_rob, fl_rob);
+  wire lp_s1_one_dw = lp_s1_start[LINE_OFF_W-1:DW_OFF_W] == lp_s1_end[LINE_OFF_W-1:DW_OFF_W];
+  reg [DW_BYTES-1:0] lp_s1_bytes;
+  integer byte_pos;
+
+  always @(*) begin
+    for (byte_pos = 0; byte_pos < DW_BYTES; byte_pos = byte_pos + 1) begin
+      lp_s1_bytes[byte_pos] = (lp_s1_start[DW_OFF_W-1:0] <= byte_pos[DW_OFF_W-1:0]) &&
+          (lp_s1_end[DW_OFF_W-1:0] >= byte_pos[DW_OFF_W-1:0]);
+    end
+  end
+
+  // s1 to s2
+  reg lp_s2_valid;
+  reg lp_s2_search;
+  reg lp_s2_fault;
+  reg lp_s2_cross;
+  reg lp_s2_sq_hit;
+  reg lp_s2_unknown;
+  reg lp_s2_sb_hit;
+  reg lp_s2_accepted;
+  reg [SQ_ENTRIES-1:0] lp_s2_sq_oh;
+  reg [SB_ENTRIES-1:0] lp_s2_sb_oh;
+  reg [FILL_SET_W-1:0] lp_s2_fills;
+  reg [LQ_IDX_W-1:0] lp_s2_idx;
+  reg [ROB_POS_W-1:0] lp_s2_rob;
+  reg [LINE_OFF_W-1:0] lp_s2_start;
+  reg [LINE_OFF_W-1:0] lp_s2_end;
+  reg [SIZE_W-1:0] lp_s2_size;
+  reg lp_s2_signed;
+  reg lp_s2_one_dw;
+  reg [DW_BYTES-1:0] lp_s2_bytes;
+  reg [CAUSE_W-1:0] lp_s2_cause;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_s2_valid <= 1'b0;
+      lp_s2_search <= 1'b0;
+      lp_s2_fault <= 1'b0;
+      lp_s2_cross <= 1'b0;
+      lp_s2_sq_hit <= 1'b0;
+      lp_s2_unknown <= 1'b0;
+      lp_s2_sb_hit <= 1'b0;
+      lp_s2_accepted <= 1'b0;
+      lp_s2_sq_oh <= {SQ_ENTRIES{1'b0}};
+      lp_s2_sb_oh <= {SB_ENTRIES{1'b0}};
+      lp_s2_fills <= {FILL_SET_W{1'b0}};
+    end else begin
+      lp_s2_valid <= lp_s1_valid & ~lp_s1_kill;
+      lp_s2_search <= lp_s1_search & ~lp_s1_kill;
+      lp_s2_fault <= lp_s1_fault;
+      lp_s2_cross <= lp_s1_cross;
+      lp_s2_sq_hit <= sq_s1_hit;
+      lp_s2_unknown <= sq_s1_unknown;
+      lp_s2_sb_hit <= sb_s1_hit;
+      lp_s2_accepted <= l1_req_valid & l1_req_ready;
+      lp_s2_sq_oh <= sq_s1_hit_oh;
+      lp_s2_sb_oh <= sb_s1_hit_oh;
+      lp_s2_fills <= fill_decode(fill_valid, fill_tag);
+    end
+  end
+
+  always @(posedge clk) begin
+    lp_s2_idx <= lp_s1_idx;
+    lp_s2_rob <= lp_s1_rob;
+    lp_s2_start <= lp_s1_start;
+    lp_s2_end <= lp_s1_end;
+    lp_s2_size <= lp_s1_size;
+    lp_s2_signed <= lp_s1_signed;
+    lp_s2_one_dw <= lp_s1_one_dw;
+    lp_s2_bytes <= lp_s1_bytes;
+    lp_s2_cause <= lp_s1_cause;
+  end
+
+  // s2 store reads
+  wire lp_s2_sq_take = lp_s2_search & lp_s2_sq_hit;
+  wire lp_s2_sb_take = lp_s2_search & ~lp_s2_sq_hit & lp_s2_sb_hit;
+
+  assign lp_s2_sq_sel = lp_s2_sq_oh & {SQ_ENTRIES{lp_s2_sq_take}};
+  assign lp_s2_sb_sel = lp_s2_sb_oh & {SB_ENTRIES{lp_s2_sb_take}};
+
+  reg [WAIT_ARG_W-1:0] lp_s2_sq_arg;
+  reg [WAIT_ARG_W-1:0] lp_s2_sb_arg;
+  integer sq_entry;
+  integer sb_entry;
+
+  always @(*) begin
+    lp_s2_sq_arg = {WAIT_ARG_W{1'b0}};
+    for (sq_entry = 0; sq_entry < SQ_ENTRIES; sq_entry = sq_entry + 1) begin
+      if (lp_s2_sq_oh[sq_entry]) begin
+        lp_s2_sq_arg = lp_s2_sq_arg | sq_entry[WAIT_ARG_W-1:0];
+      end
+    end
+  end
+
+  always @(*) begin
+    lp_s2_sb_arg = {WAIT_ARG_W{1'b0}};
+    for (sb_entry = 0; sb_entry < SB_ENTRIES; sb_entry = sb_entry + 1) begin
+      if (lp_s2_sb_oh[sb_entry]) begin
+        lp_s2_sb_arg = lp_s2_sb_arg | sb_entry[WAIT_ARG_W-1:0];
+      end
+    end
+  end
+
+  // s2 coverage
+  wire lp_s2_sq_store = sq_s2_kind == KIND_STORE;
+  wire lp_s2_sq_covers = ~sq_s2_split & (sq_s2_start <= lp_s2_start) & (sq_s2_end >= lp_s2_end);
+  wire lp_s2_sb_covers = lp_s2_one_dw & (lp_s2_start[LINE_OFF_W-1:DW_OFF_W] == sb_s2_dw) &
+      ~|(lp_s2_bytes & ~sb_s2_mask);
+  wire [DW_OFF_W-1:0] lp_s2_sq_shift = lp_s2_start[DW_OFF_W-1:0] - sq_s2_start[DW_OFF_W-1:0];
+
+  // s2 outcome
+  reg lp_s2_exc;
+  reg lp_s2_forward;
+  reg lp_s2_fwd_from_sb;
+  reg lp_s2_cache;
+  reg [WAIT_W-1:0] lp_s2_wait;
+  reg [WAIT_ARG_W-1:0] lp_s2_wait_arg;
+
+  always @(*) begin
+    lp_s2_exc = 1'b0;
+    lp_s2_forward = 1'b0;
+    lp_s2_fwd_from_sb = 1'b0;
+    lp_s2_cache = 1'b0;
+    lp_s2_wait = WAIT_NONE;
+    lp_s2_wait_arg = {WAIT_ARG_W{1'b0}};
+    if (lp_s2_fault | lp_s2_cross) begin
+      lp_s2_exc = 1'b1;
+    end else if (lp_s2_unknown) begin
+      lp_s2_wait = WAIT_ADDR;
+    end else if (lp_s2_sq_hit) begin
+      lp_s2_wait_arg = lp_s2_sq_arg;
+      if (!lp_s2_sq_store || !lp_s2_sq_covers) begin
+        lp_s2_wait = WAIT_COMMIT;
+      end else if (sq_s2_data_ready) begin
+        lp_s2_forward = 1'b1;
+      end else begin
+        lp_s2_wait = WAIT_DATA;
+      end
+    end else if (lp_s2_sb_hit) begin
+      if (lp_s2_sb_covers) begin
+        lp_s2_forward = 1'b1;
+        lp_s2_fwd_from_sb = 1'b1;
+      end else begin
+        lp_s2_wait = WAIT_DRAIN;
+        lp_s2_wait_arg = lp_s2_sb_arg;
+      end
+    end else begin
+      lp_s2_cache = 1'b1;
+    end
+  end
+
+  assign lp_s2_wr = lp_s2_valid;
+  assign lp_s2_fwd_valid = lp_s2_valid & lp_s2_forward;
+  assign lp_s2_fwd_sb = lp_s2_valid & lp_s2_fwd_from_sb;
+  assign lp_s2_fwd_rob = sq_s2_rob;
+
+  wire lp_s2_kill = fl_valid & ~rob_older(lp_s2_rob, fl_rob);
+
+  // s2 to s3
+  reg lp_s3_valid;
+  reg lp_s3_exc;
+  reg lp_s3_forward;
+  reg lp_s3_cache;
+  reg lp_s3_accepted;
+  reg [WAIT_W-1:0] lp_s3_early_wait;
+  reg [WAIT_ARG_W-1:0] lp_s3_early_arg;
+  reg [FILL_SET_W-1:0] lp_s3_fills;
+  reg [LQ_IDX_W-1:0] lp_s3_idx;
+  reg [ROB_POS_W-1:0] lp_s3_rob;
+  reg [SIZE_W-1:0] lp_s3_size;
+  reg lp_s3_signed;
+  reg [CAUSE_W-1:0] lp_s3_cause;
+  reg [DATA_W-1:0] lp_s3_fwd_data;
+  reg [DW_OFF_W-1:0] lp_s3_fwd_shift;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_s3_valid <= 1'b0;
+      lp_s3_exc <= 1'b0;
+      lp_s3_forward <= 1'b0;
+      lp_s3_cache <= 1'b0;
+      lp_s3_accepted <= 1'b0;
+      lp_s3_early_wait <= WAIT_NONE;
+      lp_s3_early_arg <= {WAIT_ARG_W{1'b0}};
+      lp_s3_fills <= {FILL_SET_W{1'b0}};
+    end else begin
+      lp_s3_valid <= lp_s2_valid & ~lp_s2_kill;
+      lp_s3_exc <= lp_s2_exc;
+      lp_s3_forward <= lp_s2_forward;
+      lp_s3_cache <= lp_s2_cache;
+      lp_s3_accepted <= lp_s2_accepted;
+      lp_s3_early_wait <= lp_s2_wait;
+      lp_s3_early_arg <= lp_s2_wait_arg;
+      lp_s3_fills <= lp_s2_fills | fill_decode(fill_valid, fill_tag);
+    end
+  end
+
+  always @(posedge clk) begin
+    lp_s3_idx <= lp_s2_idx;
+    lp_s3_rob <= lp_s2_rob;
+    lp_s3_size <= lp_s2_size;
+    lp_s3_signed <= lp_s2_signed;
+    lp_s3_cause <= lp_s2_fault ? lp_s2_cause : CAUSE_LOAD_MISALIGNED;
+    lp_s3_fwd_data <= lp_s2_fwd_from_sb ? sb_s2_data : sq_s2_data;
+    lp_s3_fwd_shift <= lp_s2_fwd_from_sb ? lp_s2_start[DW_OFF_W-1:0] : lp_s2_sq_shift;
+  end
+
+  // s3 l1d response
+  // fills from s1 on are matched here, because the replay unit sees only the fills that
+  // arrive after the wait is written at the end of s3
+  wire [FILL_SET_W-1:0] lp_s3_fills_seen = lp_s3_fills | fill_decode(fill_valid, fill_tag);
+  wire lp_s3_response = lp_s3_cache & lp_s3_accepted & l1_rsp_valid;
+  wire lp_s3_hit = lp_s3_response & (l1_rsp_status == L1_HIT);
+  wire lp_s3_error = lp_s3_response & (l1_rsp_status == L1_ERROR);
+  wire lp_s3_done = lp_s3_exc | lp_s3_forward | lp_s3_hit | lp_s3_error;
+
+  reg [WAIT_W-1:0] lp_s3_wait;
+  reg [WAIT_ARG_W-1:0] lp_s3_wait_arg;
+
+  // a load without a response was refused, so it is ready again at once
+  always @(*) begin
+    lp_s3_wait = lp_s3_early_wait;
+    lp_s3_wait_arg = lp_s3_early_arg;
+    if (lp_s3_cache) begin
+      lp_s3_wait = WAIT_NONE;
+      lp_s3_wait_arg = {WAIT_ARG_W{1'b0}};
+      if (lp_s3_response && (l1_rsp_status == L1_MISS)) begin
+        lp_s3_wait_arg[MSHR_TAG_W-1:0] = l1_rsp_tag;
+        if (!lp_s3_fills_seen[l1_rsp_tag]) begin
+          lp_s3_wait = WAIT_FILL;
+        end
+      end
+      if (lp_s3_response && (l1_rsp_status == L1_MISS_NO_MSHR) && ~|lp_s3_fills_seen) begin
+        lp_s3_wait = WAIT_ANY_FILL;
+      end
+    end
+    if (lp_s3_done) begin
+      lp_s3_wait = WAIT_NONE;
+      lp_s3_wait_arg = {WAIT_ARG_W{1'b0}};
+    end
+  end
+
+  // s3 align and extend
+  wire [DATA_W-1:0] lp_s3_fwd_aligned = lp_s3_fwd_data >> {lp_s3_fwd_shift, 3'b000};
+  wire [DATA_W-1:0] lp_s3_raw = lp_s3_forward ? lp_s3_fwd_aligned : l1_rsp_data;
+  reg  [DATA_W-1:0] lp_s3_data;
+
+  always @(*) begin
+    case (lp_s3_size)
+      SIZE_BYTE:
+      lp_s3_data = {
+        {(DATA_W - BYTE_W) {lp_s3_signed & lp_s3_raw[BYTE_W-1]}}, lp_s3_raw[BYTE_W-1:0]
+      };
+      SIZE_HALF:
+      lp_s3_data = {
+        {(DATA_W - HALF_W) {lp_s3_signed & lp_s3_raw[HALF_W-1]}}, lp_s3_raw[HALF_W-1:0]
+      };
+      SIZE_WORD:
+      lp_s3_data = {
+        {(DATA_W - WORD_W) {lp_s3_signed & lp_s3_raw[WORD_W-1]}}, lp_s3_raw[WORD_W-1:0]
+      };
+      default: lp_s3_data = lp_s3_raw;
+    endcase
+  end
+
+  wire lp_s3_kill = fl_valid & ~rob_older(lp_s3_rob, fl_rob);
+  wire lp_s3_live = lp_s3_valid & ~lp_s3_kill;
+
+  // s3 to the lq and the counters
+  assign lp_ev_forward = lp_s3_live & lp_s3_forward;
+  assign lp_ev_replay = lp_s3_live & ~lp_s3_done;
+  assign lp_ev_wait = lp_s3_wait;
+
+  // s4 writeback
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid <= 1'b0;
+      wb_exc   <= 1'b0;
+    end else begin
+      wb_valid <= lp_s3_live & lp_s3_done;
+      wb_exc   <= lp_s3_exc | lp_s3_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    wb_rob   <= lp_s3_rob;
+    wb_idx   <= lp_s3_idx;
+    wb_data  <= lp_s3_data;
+    wb_cause <= lp_s3_exc ? lp_s3_cause : CAUSE_LOAD_ACCESS;
+  end
+
+  // op fields and the wrap bit that the pipe does not use
+  wire unused_read_fields = &{
+    1'b0, lq_rd_op[OP_W-1:OP_SIGNED_BIT+1], lq_rd_op[OP_SIZE_LSB-1:0], lq_rd_sqpos[SQ_IDX_W]
+  };
+
 endmodule
