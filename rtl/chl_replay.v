@@ -74,4 +74,106 @@ module chl_replay (
   output rp_ev_flush_store_load;
   output rp_ev_flush_order;
 
+  localparam FILL_TAGS = 1 << MSHR_TAG_W;
+
+  reg rp_lp0_s0_valid;
+  reg [LQ_IDX_W-1:0] rp_lp0_s0_idx;
+  reg rp_lp1_s0_valid;
+  reg [LQ_IDX_W-1:0] rp_lp1_s0_idx;
+
+  // store data arriving this cycle counts as ready
+  wire [SQ_ENTRIES-1:0] rp_sd_arrival = {{(SQ_ENTRIES - 1) {1'b0}}, sq_sd_fire} << sd_idx;
+  wire [SQ_ENTRIES-1:0] rp_data_avail = sq_data_ready | rp_sd_arrival;
+  wire [FILL_TAGS-1:0] rp_fill_arrival = {{(FILL_TAGS - 1) {1'b0}}, fill_valid} << fill_tag;
+
+  // readiness per entry
+  wire [LQ_ENTRIES-1:0] rp_ready;
+  wire [LQ_ENTRIES-1:0] rp_fill_match;
+
+  // a fill is an event and at most two loads are picked a cycle, so a fill wake-up is held
+  // until the entry leaves the wait state, or a third load woken by the same fill would hang
+  reg [LQ_ENTRIES-1:0] rp_filled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_filled <= {LQ_ENTRIES{1'b0}};
+    end else begin
+      rp_filled <= lq_waiting & (rp_filled | rp_fill_match);
+    end
+  end
+
+  genvar e;
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_entry
+      wire [WAIT_W-1:0] kind = lq_wait_kind[e*WAIT_W+:WAIT_W];
+      wire [WAIT_ARG_W-1:0] arg = lq_wait_arg[e*WAIT_ARG_W+:WAIT_ARG_W];
+      wire [SQ_IDX_W-1:0] store = arg[SQ_IDX_W-1:0];
+      wire [SB_IDX_W-1:0] buffer = arg[SB_IDX_W-1:0];
+      wire [MSHR_TAG_W-1:0] tag = arg[MSHR_TAG_W-1:0];
+      wire unlinked = ~lq_link_mask[e];
+      reg met;
+
+      assign rp_fill_match[e] = ((kind == WAIT_FILL) & rp_fill_arrival[tag]) |
+                                ((kind == WAIT_ANY_FILL) & fill_valid);
+
+      always @(*) begin
+        case (kind)
+          WAIT_DATA: met = rp_data_avail[store] | unlinked;
+          WAIT_COMMIT: met = unlinked;
+          WAIT_DRAIN: met = ~sb_valid[buffer];
+          WAIT_ADDR: met = lq_older_addr_known[e];
+          WAIT_FILL: met = rp_fill_match[e] | rp_filled[e];
+          WAIT_ANY_FILL: met = rp_fill_match[e] | rp_filled[e];
+          WAIT_PRED: met = sq_addr_ready[store] | unlinked;
+          default: met = 1'b1;
+        endcase
+      end
+
+      assign rp_ready[e] = lq_waiting[e] & met;
+    end
+  endgenerate
+
+  // two oldest ready loads from the lq head
+  wire [LQ_ENTRIES-1:0] rp_request = rp_ready & {LQ_ENTRIES{~fl_valid}};
+  wire [LQ_ENTRIES-1:0] unused_first_oh;
+  wire [LQ_ENTRIES-1:0] unused_second_oh;
+  wire unused_head_wrap = alloc_lq_head[LQ_IDX_W];
+
+  chl_pick_oldest #(
+      .N    (LQ_ENTRIES),
+      .IDX_W(LQ_IDX_W)
+  ) u_pick (
+      .req         (rp_request),
+      .head        (alloc_lq_head[LQ_IDX_W-1:0]),
+      .first_valid (rp_lp0_pick),
+      .first_oh    (unused_first_oh),
+      .first_idx   (rp_lp0_pick_idx),
+      .second_valid(rp_lp1_pick),
+      .second_oh   (unused_second_oh),
+      .second_idx  (rp_lp1_pick_idx)
+  );
+
+  // s0 of the reissue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_lp0_s0_valid <= 1'b0;
+      rp_lp0_s0_idx   <= {LQ_IDX_W{1'b0}};
+      rp_lp1_s0_valid <= 1'b0;
+      rp_lp1_s0_idx   <= {LQ_IDX_W{1'b0}};
+    end else begin
+      rp_lp0_s0_valid <= rp_lp0_pick;
+      rp_lp0_s0_idx   <= rp_lp0_pick_idx;
+      rp_lp1_s0_valid <= rp_lp1_pick;
+      rp_lp1_s0_idx   <= rp_lp1_pick_idx;
+    end
+  end
+
+  // flush request tied off
+  assign fr_valid = 1'b0;
+  assign fr_rob = {ROB_POS_W{1'b0}};
+  assign fr_cause = FLUSH_STORE_LOAD;
+  assign rp_ev_flush_store_load = 1'b0;
+  assign rp_ev_flush_order = 1'b0;
+
 endmodule

@@ -1,0 +1,612 @@
+module chl_lq_chk (
+    clk,
+    rst_n,
+    alloc_lq_we0,
+    alloc_lq_idx0,
+    alloc_lq_rob0,
+    alloc_lq_op0,
+    alloc_lq_pcidx0,
+    alloc_lq_sqpos0,
+    alloc_lq_mask0,
+    alloc_lq_we1,
+    alloc_lq_idx1,
+    alloc_lq_rob1,
+    alloc_lq_op1,
+    alloc_lq_pcidx1,
+    alloc_lq_sqpos1,
+    alloc_lq_mask1,
+    alloc_lq_commit,
+    alloc_sq_commit,
+    fl_valid,
+    fl_rob,
+    lq_kill,
+    coh_valid,
+    coh_ready,
+    coh_line,
+    coh_kind,
+    lp0_s0_idx,
+    lq_lp0_rd_rob,
+    lq_lp0_rd_op,
+    lq_lp0_rd_mask,
+    lq_lp0_rd_sqpos,
+    lq_lp0_rd_line,
+    lq_lp0_rd_start,
+    lq_lp0_rd_end,
+    lp0_s1_valid,
+    lp0_s1_idx,
+    lp0_s1_line,
+    lp0_s1_start,
+    lp0_s1_end,
+    lp0_s2_wr,
+    lp0_s2_idx,
+    lp0_s2_fwd_valid,
+    lp0_s2_fwd_sb,
+    lp0_s2_fwd_rob,
+    lp0_s3_valid,
+    lp0_s3_idx,
+    lp0_s3_done,
+    lp0_s3_wait,
+    lp0_s3_wait_arg,
+    lp1_s0_idx,
+    lq_lp1_rd_rob,
+    lq_lp1_rd_op,
+    lq_lp1_rd_mask,
+    lq_lp1_rd_sqpos,
+    lq_lp1_rd_line,
+    lq_lp1_rd_start,
+    lq_lp1_rd_end,
+    lp1_s1_valid,
+    lp1_s1_idx,
+    lp1_s1_line,
+    lp1_s1_start,
+    lp1_s1_end,
+    lp1_s2_wr,
+    lp1_s2_idx,
+    lp1_s2_fwd_valid,
+    lp1_s2_fwd_sb,
+    lp1_s2_fwd_rob,
+    lp1_s3_valid,
+    lp1_s3_idx,
+    lp1_s3_done,
+    lp1_s3_wait,
+    lp1_s3_wait_arg,
+    rp_lp0_pick,
+    rp_lp0_pick_idx,
+    rp_lp1_pick,
+    rp_lp1_pick_idx,
+    sq_addr_ready,
+    lq_waiting,
+    lq_wait_kind,
+    lq_wait_arg,
+    lq_link_mask,
+    lq_older_addr_known,
+    lq_valid,
+    lq_state,
+    lq_rob,
+    lq_sqpos,
+    lq_mask,
+    lq_passed_s1,
+    lq_fwd_valid,
+    alloc_sq_head
+);
+  parameter LQ_ENTRIES = 96;
+  parameter SQ_ENTRIES = 64;
+  parameter SB_ENTRIES = 16;
+  parameter MDP_ENTRIES = 1024;
+
+  `include "chl_defs.vh"
+  `include "chl_age.vh"
+
+  // entry states
+  localparam LQ_STATE_W = 3;
+  localparam LQ_FREE = 3'd0;
+  localparam LQ_ALLOC = 3'd1;
+  localparam LQ_PIPE = 3'd2;
+  localparam LQ_WAIT = 3'd3;
+  localparam LQ_DONE = 3'd4;
+  input clk;
+  input rst_n;
+
+  // allocation
+  input alloc_lq_we0;
+  input [LQ_IDX_W-1:0] alloc_lq_idx0;
+  input [ROB_POS_W-1:0] alloc_lq_rob0;
+  input [OP_W-1:0] alloc_lq_op0;
+  input [MDP_IDX_W-1:0] alloc_lq_pcidx0;
+  input [SQ_PTR_W-1:0] alloc_lq_sqpos0;
+  input [SQ_ENTRIES-1:0] alloc_lq_mask0;
+  input alloc_lq_we1;
+  input [LQ_IDX_W-1:0] alloc_lq_idx1;
+  input [ROB_POS_W-1:0] alloc_lq_rob1;
+  input [OP_W-1:0] alloc_lq_op1;
+  input [MDP_IDX_W-1:0] alloc_lq_pcidx1;
+  input [SQ_PTR_W-1:0] alloc_lq_sqpos1;
+  input [SQ_ENTRIES-1:0] alloc_lq_mask1;
+  input [LQ_ENTRIES-1:0] alloc_lq_commit;
+  input [SQ_ENTRIES-1:0] alloc_sq_commit;
+
+  // flush
+  input fl_valid;
+  input [ROB_POS_W-1:0] fl_rob;
+  input [LQ_ENTRIES-1:0] lq_kill;
+
+  // coherence
+  input coh_valid;
+  input coh_ready;
+  input [LINE_W-1:0] coh_line;
+  input coh_kind;
+
+  // load pipe 0
+  input [LQ_IDX_W-1:0] lp0_s0_idx;
+  input [ROB_POS_W-1:0] lq_lp0_rd_rob;
+  input [OP_W-1:0] lq_lp0_rd_op;
+  input [SQ_ENTRIES-1:0] lq_lp0_rd_mask;
+  input [SQ_PTR_W-1:0] lq_lp0_rd_sqpos;
+  input [LINE_W-1:0] lq_lp0_rd_line;
+  input [LINE_OFF_W-1:0] lq_lp0_rd_start;
+  input [LINE_OFF_W-1:0] lq_lp0_rd_end;
+  input lp0_s1_valid;
+  input [LQ_IDX_W-1:0] lp0_s1_idx;
+  input [LINE_W-1:0] lp0_s1_line;
+  input [LINE_OFF_W-1:0] lp0_s1_start;
+  input [LINE_OFF_W-1:0] lp0_s1_end;
+  input lp0_s2_wr;
+  input [LQ_IDX_W-1:0] lp0_s2_idx;
+  input lp0_s2_fwd_valid;
+  input lp0_s2_fwd_sb;
+  input [ROB_POS_W-1:0] lp0_s2_fwd_rob;
+  input lp0_s3_valid;
+  input [LQ_IDX_W-1:0] lp0_s3_idx;
+  input lp0_s3_done;
+  input [WAIT_W-1:0] lp0_s3_wait;
+  input [WAIT_ARG_W-1:0] lp0_s3_wait_arg;
+
+  // load pipe 1
+  input [LQ_IDX_W-1:0] lp1_s0_idx;
+  input [ROB_POS_W-1:0] lq_lp1_rd_rob;
+  input [OP_W-1:0] lq_lp1_rd_op;
+  input [SQ_ENTRIES-1:0] lq_lp1_rd_mask;
+  input [SQ_PTR_W-1:0] lq_lp1_rd_sqpos;
+  input [LINE_W-1:0] lq_lp1_rd_line;
+  input [LINE_OFF_W-1:0] lq_lp1_rd_start;
+  input [LINE_OFF_W-1:0] lq_lp1_rd_end;
+  input lp1_s1_valid;
+  input [LQ_IDX_W-1:0] lp1_s1_idx;
+  input [LINE_W-1:0] lp1_s1_line;
+  input [LINE_OFF_W-1:0] lp1_s1_start;
+  input [LINE_OFF_W-1:0] lp1_s1_end;
+  input lp1_s2_wr;
+  input [LQ_IDX_W-1:0] lp1_s2_idx;
+  input lp1_s2_fwd_valid;
+  input lp1_s2_fwd_sb;
+  input [ROB_POS_W-1:0] lp1_s2_fwd_rob;
+  input lp1_s3_valid;
+  input [LQ_IDX_W-1:0] lp1_s3_idx;
+  input lp1_s3_done;
+  input [WAIT_W-1:0] lp1_s3_wait;
+  input [WAIT_ARG_W-1:0] lp1_s3_wait_arg;
+
+  // reissue picks
+  input rp_lp0_pick;
+  input [LQ_IDX_W-1:0] rp_lp0_pick_idx;
+  input rp_lp1_pick;
+  input [LQ_IDX_W-1:0] rp_lp1_pick_idx;
+
+  // wait state
+  input [SQ_ENTRIES-1:0] sq_addr_ready;
+  input [LQ_ENTRIES-1:0] lq_waiting;
+  input [LQ_ENTRIES*WAIT_W-1:0] lq_wait_kind;
+  input [LQ_ENTRIES*WAIT_ARG_W-1:0] lq_wait_arg;
+  input [LQ_ENTRIES-1:0] lq_link_mask;
+  input [LQ_ENTRIES-1:0] lq_older_addr_known;
+
+  // internal state
+  input [LQ_ENTRIES-1:0] lq_valid;
+  input [LQ_ENTRIES*LQ_STATE_W-1:0] lq_state;
+  input [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
+  input [LQ_ENTRIES*SQ_PTR_W-1:0] lq_sqpos;
+  input [LQ_ENTRIES*SQ_ENTRIES-1:0] lq_mask;
+  input [LQ_ENTRIES-1:0] lq_passed_s1;
+  input [LQ_ENTRIES-1:0] lq_fwd_valid;
+  input [SQ_PTR_W-1:0] alloc_sq_head;
+
+  // sq indices in the circular range [from, upto)
+  function automatic [SQ_ENTRIES-1:0] sq_range(input [SQ_PTR_W-1:0] from,
+                                               input [SQ_PTR_W-1:0] upto);
+    logic [SQ_ENTRIES-1:0] at_or_above;
+    logic [SQ_ENTRIES-1:0] below;
+    begin
+      at_or_above = {SQ_ENTRIES{1'b1}} << from[SQ_IDX_W-1:0];
+      below = ~({SQ_ENTRIES{1'b1}} << upto[SQ_IDX_W-1:0]);
+      sq_range = (from[SQ_IDX_W] == upto[SQ_IDX_W]) ? (at_or_above & below) : (at_or_above | below);
+    end
+  endfunction
+
+  // upto is at or after from, at most one lap ahead
+  function automatic logic sq_ahead(input [SQ_PTR_W-1:0] from, input [SQ_PTR_W-1:0] upto);
+    begin
+      if (from[SQ_IDX_W] == upto[SQ_IDX_W]) begin
+        sq_ahead = upto[SQ_IDX_W-1:0] >= from[SQ_IDX_W-1:0];
+      end else begin
+        sq_ahead = upto[SQ_IDX_W-1:0] <= from[SQ_IDX_W-1:0];
+      end
+    end
+  endfunction
+
+  // allocation and commit
+  a_alloc_free0 :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_lq_we0 |-> !fl_valid && !lq_valid[alloc_lq_idx0])
+  else
+    $error("chl_lq: allocation into busy entry %0d or in a flush cycle", $sampled(alloc_lq_idx0));
+
+  a_alloc_free1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_lq_we1 |-> alloc_lq_we0 && alloc_lq_idx1 != alloc_lq_idx0 && !lq_valid[alloc_lq_idx1])
+  else
+    $error(
+        "chl_lq: slot 1 allocation into entry %0d without slot 0 or into a busy entry",
+        $sampled(
+            alloc_lq_idx1
+        )
+    );
+
+  a_commit_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_lq_commit & lq_kill) == '0)
+  else $error("chl_lq: flush kills committing entries %h", $sampled(alloc_lq_commit & lq_kill));
+
+  // no waiting entry is in a pipe stage
+  a_s1_not_waiting0 :
+  assert property (@(posedge clk) disable iff (!rst_n) lp0_s1_valid |-> !lq_waiting[lp0_s1_idx])
+  else $error("chl_lq: entry %0d waits while in s1 of pipe 0", $sampled(lp0_s1_idx));
+
+  a_s1_not_waiting1 :
+  assert property (@(posedge clk) disable iff (!rst_n) lp1_s1_valid |-> !lq_waiting[lp1_s1_idx])
+  else $error("chl_lq: entry %0d waits while in s1 of pipe 1", $sampled(lp1_s1_idx));
+
+  a_s2_not_waiting0 :
+  assert property (@(posedge clk) disable iff (!rst_n) lp0_s2_wr |-> !lq_waiting[lp0_s2_idx])
+  else $error("chl_lq: entry %0d waits while in s2 of pipe 0", $sampled(lp0_s2_idx));
+
+  a_s2_not_waiting1 :
+  assert property (@(posedge clk) disable iff (!rst_n) lp1_s2_wr |-> !lq_waiting[lp1_s2_idx])
+  else $error("chl_lq: entry %0d waits while in s2 of pipe 1", $sampled(lp1_s2_idx));
+
+  a_s3_in_pipe0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lp0_s3_valid && lq_valid[lp0_s3_idx] |-> lq_state[lp0_s3_idx*LQ_STATE_W+:LQ_STATE_W] == LQ_PIPE)
+  else
+    $error(
+        "chl_lq: entry %0d in s3 of pipe 0 is in state %0d",
+        $sampled(
+            lp0_s3_idx
+        ),
+        $sampled(
+            lq_state[lp0_s3_idx*LQ_STATE_W+:LQ_STATE_W]
+        )
+    );
+
+  a_s3_in_pipe1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lp1_s3_valid && lq_valid[lp1_s3_idx] |-> lq_state[lp1_s3_idx*LQ_STATE_W+:LQ_STATE_W] == LQ_PIPE)
+  else
+    $error(
+        "chl_lq: entry %0d in s3 of pipe 1 is in state %0d",
+        $sampled(
+            lp1_s3_idx
+        ),
+        $sampled(
+            lq_state[lp1_s3_idx*LQ_STATE_W+:LQ_STATE_W]
+        )
+    );
+
+  a_pick_waiting0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_lp0_pick |-> lq_waiting[rp_lp0_pick_idx])
+  else $error("chl_lq: pick 0 names entry %0d, which is not waiting", $sampled(rp_lp0_pick_idx));
+
+  a_pick_waiting1 :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_lp1_pick |-> lq_waiting[rp_lp1_pick_idx])
+  else $error("chl_lq: pick 1 names entry %0d, which is not waiting", $sampled(rp_lp1_pick_idx));
+
+  // s0 reads
+  a_read0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lp0_s0_idx < LQ_ENTRIES && lq_valid[lp0_s0_idx] |->
+      lq_lp0_rd_mask == lq_mask[lp0_s0_idx*SQ_ENTRIES+:SQ_ENTRIES] &&
+      lq_lp0_rd_rob == lq_rob[lp0_s0_idx*ROB_POS_W+:ROB_POS_W] &&
+      lq_lp0_rd_sqpos == lq_sqpos[lp0_s0_idx*SQ_PTR_W+:SQ_PTR_W])
+  else $error("chl_lq: pipe 0 read of entry %0d returns other fields", $sampled(lp0_s0_idx));
+
+  a_read1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lp1_s0_idx < LQ_ENTRIES && lq_valid[lp1_s0_idx] |->
+      lq_lp1_rd_mask == lq_mask[lp1_s0_idx*SQ_ENTRIES+:SQ_ENTRIES] &&
+      lq_lp1_rd_rob == lq_rob[lp1_s0_idx*ROB_POS_W+:ROB_POS_W] &&
+      lq_lp1_rd_sqpos == lq_sqpos[lp1_s0_idx*SQ_PTR_W+:SQ_PTR_W])
+  else $error("chl_lq: pipe 1 read of entry %0d returns other fields", $sampled(lp1_s0_idx));
+
+  // outputs
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {lq_kill, lq_waiting, lq_link_mask, lq_older_addr_known, coh_ready}
+  ))
+  else $error("chl_lq: unknown value on a control output");
+
+  a_coh_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> coh_ready)
+  else $error("chl_lq: coh_ready low after reset");
+
+  // per-entry views are kept at module level, because Verilator 5.052 evaluated nets declared
+  // inside a generate loop with the values of another iteration in these assertions
+  logic [LQ_STATE_W-1:0] state[LQ_ENTRIES];
+  logic [ROB_POS_W-1:0] rob[LQ_ENTRIES];
+  logic [SQ_PTR_W-1:0] sqpos[LQ_ENTRIES];
+  logic [SQ_ENTRIES-1:0] mask[LQ_ENTRIES];
+  logic [WAIT_W-1:0] kind[LQ_ENTRIES];
+  logic [WAIT_ARG_W-1:0] arg[LQ_ENTRIES];
+  logic [LQ_ENTRIES-1:0] alloc0;
+  logic [LQ_ENTRIES-1:0] alloc1;
+  logic [LQ_ENTRIES-1:0] picked;
+  logic [LQ_ENTRIES-1:0] wait0;
+  logic [LQ_ENTRIES-1:0] wait1;
+  logic [LQ_ENTRIES-1:0] done;
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      logic [LQ_IDX_W-1:0] index;
+      logic live;
+      index = entry[LQ_IDX_W-1:0];
+      state[entry] = lq_state[entry*LQ_STATE_W+:LQ_STATE_W];
+      rob[entry] = lq_rob[entry*ROB_POS_W+:ROB_POS_W];
+      sqpos[entry] = lq_sqpos[entry*SQ_PTR_W+:SQ_PTR_W];
+      mask[entry] = lq_mask[entry*SQ_ENTRIES+:SQ_ENTRIES];
+      kind[entry] = lq_wait_kind[entry*WAIT_W+:WAIT_W];
+      arg[entry] = lq_wait_arg[entry*WAIT_ARG_W+:WAIT_ARG_W];
+      alloc0[entry] = alloc_lq_we0 && alloc_lq_idx0 == index;
+      alloc1[entry] = alloc_lq_we1 && alloc_lq_idx1 == index;
+      picked[entry] = (rp_lp0_pick && rp_lp0_pick_idx == index) || (rp_lp1_pick && rp_lp1_pick_idx == index);
+      live = lq_valid[entry] && !lq_kill[entry];
+      wait0[entry] = live && lp0_s3_valid && lp0_s3_idx == index && !lp0_s3_done;
+      wait1[entry] = live && lp1_s3_valid && lp1_s3_idx == index && !lp1_s3_done;
+      done[entry] = live && ((lp0_s3_valid && lp0_s3_idx == index && lp0_s3_done) ||
+                             (lp1_s3_valid && lp1_s3_idx == index && lp1_s3_done));
+    end
+  end
+
+  genvar e;
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_entry
+      // snapshot mask
+      a_mask_range :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_valid[e] |-> sq_ahead(
+          alloc_sq_head, sqpos[e]
+      ) && (mask[e] & ~sq_range(
+          alloc_sq_head, sqpos[e]
+      )) == '0)
+      else
+        $error(
+            "chl_lq: entry %0d mask %h names sq entries outside [head %h, own position %h)",
+            e,
+            $sampled(
+                mask[e]
+            ),
+            $sampled(
+                alloc_sq_head
+            ),
+            $sampled(
+                sqpos[e]
+            )
+        );
+
+      a_column_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) |alloc_sq_commit |=> (mask[e] & $past(
+          alloc_sq_commit
+      )) == '0)
+      else $error("chl_lq: entry %0d keeps mask bits of committed sq entries", e);
+
+      a_row_write0 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        alloc0[e] |=> lq_valid[e] && state[e] == LQ_ALLOC && rob[e] == $past(
+          alloc_lq_rob0
+      ) && sqpos[e] == $past(
+          alloc_lq_sqpos0
+      ) && mask[e] == ($past(
+          alloc_lq_mask0
+      ) & ~$past(
+          alloc_sq_commit
+      )))
+      else $error("chl_lq: entry %0d not written as allocated by slot 0", e);
+
+      a_row_write1 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        alloc1[e] |=> lq_valid[e] && state[e] == LQ_ALLOC && rob[e] == $past(
+          alloc_lq_rob1
+      ) && sqpos[e] == $past(
+          alloc_lq_sqpos1
+      ) && mask[e] == ($past(
+          alloc_lq_mask1
+      ) & ~$past(
+          alloc_sq_commit
+      )))
+      else $error("chl_lq: entry %0d not written as allocated by slot 1", e);
+
+      // state
+      a_state_code :
+      assert property (@(posedge clk) disable iff (!rst_n) state[e] <= LQ_DONE && lq_valid[e] == (state[e] != LQ_FREE))
+      else
+        $error(
+            "chl_lq: entry %0d has state %0d with valid %0d",
+            e,
+            $sampled(
+                state[e]
+            ),
+            $sampled(
+                lq_valid[e]
+            )
+        );
+
+      a_waiting :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_waiting[e] == (lq_valid[e] && state[e] == LQ_WAIT))
+      else $error("chl_lq: lq_waiting[%0d] disagrees with state %0d", e, $sampled(state[e]));
+
+      a_link :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_link_mask[e] == mask[e][arg[e][SQ_IDX_W-1:0]])
+      else $error("chl_lq: link bit of entry %0d differs from its mask bit", e);
+
+      a_addr_known :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_older_addr_known[e] == ((mask[e] & ~sq_addr_ready) == '0))
+      else $error("chl_lq: older_addr_known of entry %0d is wrong", e);
+
+      a_done_passed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_valid[e] && (state[e] == LQ_DONE || lq_fwd_valid[e]) |-> lq_passed_s1[e])
+      else $error("chl_lq: entry %0d is done or forwarded without passing s1", e);
+
+      a_pick_to_pipe :
+      assert property (@(posedge clk) disable iff (!rst_n) picked[e] |=> lq_valid[e] && state[e] == LQ_PIPE)
+      else $error("chl_lq: picked entry %0d did not move to the pipe state", e);
+
+      a_wait_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        wait0[e] || wait1[e] |=>
+          state[e] == LQ_WAIT && kind[e] == $past(
+          wait0[e] ? lp0_s3_wait : lp1_s3_wait
+      ) && arg[e] == $past(
+          wait0[e] ? lp0_s3_wait_arg : lp1_s3_wait_arg
+      ))
+      else $error("chl_lq: entry %0d did not record its wait", e);
+
+      a_done_write :
+      assert property (@(posedge clk) disable iff (!rst_n) done[e] |=> state[e] == LQ_DONE)
+      else $error("chl_lq: entry %0d not done after s3", e);
+
+      // flush and commit
+      a_kill :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_kill[e] == (fl_valid && lq_valid[e] && !rob_older(
+          rob[e], fl_rob
+      )))
+      else
+        $error(
+            "chl_lq: lq_kill[%0d] wrong for rob %h and flush %h",
+            e,
+            $sampled(
+                rob[e]
+            ),
+            $sampled(
+                fl_rob
+            )
+        );
+
+      a_kill_frees :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_kill[e] |=> !lq_valid[e] && state[e] == LQ_FREE)
+      else $error("chl_lq: killed entry %0d not freed", e);
+
+      a_commit_done :
+      assert property (@(posedge clk) disable iff (!rst_n) alloc_lq_commit[e] |-> lq_valid[e] && state[e] == LQ_DONE)
+      else $error("chl_lq: commit of entry %0d in state %0d", e, $sampled(state[e]));
+
+      a_commit_frees :
+      assert property (@(posedge clk) disable iff (!rst_n) alloc_lq_commit[e] |=> !lq_valid[e])
+      else $error("chl_lq: committed entry %0d not freed", e);
+    end
+  endgenerate
+
+endmodule
+
+bind chl_lq chl_lq_chk #(
+    .LQ_ENTRIES (LQ_ENTRIES),
+    .SQ_ENTRIES (SQ_ENTRIES),
+    .SB_ENTRIES (SB_ENTRIES),
+    .MDP_ENTRIES(MDP_ENTRIES)
+) u_chl_lq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_lq_we0(alloc_lq_we0),
+    .alloc_lq_idx0(alloc_lq_idx0),
+    .alloc_lq_rob0(alloc_lq_rob0),
+    .alloc_lq_op0(alloc_lq_op0),
+    .alloc_lq_pcidx0(alloc_lq_pcidx0),
+    .alloc_lq_sqpos0(alloc_lq_sqpos0),
+    .alloc_lq_mask0(alloc_lq_mask0),
+    .alloc_lq_we1(alloc_lq_we1),
+    .alloc_lq_idx1(alloc_lq_idx1),
+    .alloc_lq_rob1(alloc_lq_rob1),
+    .alloc_lq_op1(alloc_lq_op1),
+    .alloc_lq_pcidx1(alloc_lq_pcidx1),
+    .alloc_lq_sqpos1(alloc_lq_sqpos1),
+    .alloc_lq_mask1(alloc_lq_mask1),
+    .alloc_lq_commit(alloc_lq_commit),
+    .alloc_sq_commit(alloc_sq_commit),
+    .fl_valid(fl_valid),
+    .fl_rob(fl_rob),
+    .lq_kill(lq_kill),
+    .coh_valid(coh_valid),
+    .coh_ready(coh_ready),
+    .coh_line(coh_line),
+    .coh_kind(coh_kind),
+    .lp0_s0_idx(lp0_s0_idx),
+    .lq_lp0_rd_rob(lq_lp0_rd_rob),
+    .lq_lp0_rd_op(lq_lp0_rd_op),
+    .lq_lp0_rd_mask(lq_lp0_rd_mask),
+    .lq_lp0_rd_sqpos(lq_lp0_rd_sqpos),
+    .lq_lp0_rd_line(lq_lp0_rd_line),
+    .lq_lp0_rd_start(lq_lp0_rd_start),
+    .lq_lp0_rd_end(lq_lp0_rd_end),
+    .lp0_s1_valid(lp0_s1_valid),
+    .lp0_s1_idx(lp0_s1_idx),
+    .lp0_s1_line(lp0_s1_line),
+    .lp0_s1_start(lp0_s1_start),
+    .lp0_s1_end(lp0_s1_end),
+    .lp0_s2_wr(lp0_s2_wr),
+    .lp0_s2_idx(lp0_s2_idx),
+    .lp0_s2_fwd_valid(lp0_s2_fwd_valid),
+    .lp0_s2_fwd_sb(lp0_s2_fwd_sb),
+    .lp0_s2_fwd_rob(lp0_s2_fwd_rob),
+    .lp0_s3_valid(lp0_s3_valid),
+    .lp0_s3_idx(lp0_s3_idx),
+    .lp0_s3_done(lp0_s3_done),
+    .lp0_s3_wait(lp0_s3_wait),
+    .lp0_s3_wait_arg(lp0_s3_wait_arg),
+    .lp1_s0_idx(lp1_s0_idx),
+    .lq_lp1_rd_rob(lq_lp1_rd_rob),
+    .lq_lp1_rd_op(lq_lp1_rd_op),
+    .lq_lp1_rd_mask(lq_lp1_rd_mask),
+    .lq_lp1_rd_sqpos(lq_lp1_rd_sqpos),
+    .lq_lp1_rd_line(lq_lp1_rd_line),
+    .lq_lp1_rd_start(lq_lp1_rd_start),
+    .lq_lp1_rd_end(lq_lp1_rd_end),
+    .lp1_s1_valid(lp1_s1_valid),
+    .lp1_s1_idx(lp1_s1_idx),
+    .lp1_s1_line(lp1_s1_line),
+    .lp1_s1_start(lp1_s1_start),
+    .lp1_s1_end(lp1_s1_end),
+    .lp1_s2_wr(lp1_s2_wr),
+    .lp1_s2_idx(lp1_s2_idx),
+    .lp1_s2_fwd_valid(lp1_s2_fwd_valid),
+    .lp1_s2_fwd_sb(lp1_s2_fwd_sb),
+    .lp1_s2_fwd_rob(lp1_s2_fwd_rob),
+    .lp1_s3_valid(lp1_s3_valid),
+    .lp1_s3_idx(lp1_s3_idx),
+    .lp1_s3_done(lp1_s3_done),
+    .lp1_s3_wait(lp1_s3_wait),
+    .lp1_s3_wait_arg(lp1_s3_wait_arg),
+    .rp_lp0_pick(rp_lp0_pick),
+    .rp_lp0_pick_idx(rp_lp0_pick_idx),
+    .rp_lp1_pick(rp_lp1_pick),
+    .rp_lp1_pick_idx(rp_lp1_pick_idx),
+    .sq_addr_ready(sq_addr_ready),
+    .lq_waiting(lq_waiting),
+    .lq_wait_kind(lq_wait_kind),
+    .lq_wait_arg(lq_wait_arg),
+    .lq_link_mask(lq_link_mask),
+    .lq_older_addr_known(lq_older_addr_known),
+    .lq_valid(lq_valid),
+    .lq_state(lq_state),
+    .lq_rob(lq_rob),
+    .lq_sqpos(lq_sqpos),
+    .lq_mask(lq_mask),
+    .lq_passed_s1(lq_passed_s1),
+    .lq_fwd_valid(lq_fwd_valid),
+    .alloc_sq_head(chl_lsq.alloc_sq_head)
+);

@@ -1,0 +1,302 @@
+module chl_replay_chk (
+    clk,
+    rst_n,
+    alloc_lq_head,
+    lq_waiting,
+    lq_wait_kind,
+    lq_wait_arg,
+    lq_link_mask,
+    lq_older_addr_known,
+    sq_addr_ready,
+    sq_data_ready,
+    sq_sd_fire,
+    sd_idx,
+    fill_valid,
+    fill_tag,
+    sb_valid,
+    fl_valid,
+    rp_lp0_pick,
+    rp_lp0_pick_idx,
+    rp_lp1_pick,
+    rp_lp1_pick_idx,
+    rp_lp0_s0_valid,
+    rp_lp0_s0_idx,
+    rp_lp1_s0_valid,
+    rp_lp1_s0_idx,
+    fr_valid,
+    fr_rob,
+    fr_cause,
+    rp_ev_flush_store_load,
+    rp_ev_flush_order,
+    fl_rob
+);
+  parameter LQ_ENTRIES = 96;
+  parameter SQ_ENTRIES = 64;
+  parameter SB_ENTRIES = 16;
+  parameter MDP_ENTRIES = 1024;
+
+  `include "chl_defs.vh"
+  `include "chl_age.vh"
+
+  input clk;
+  input rst_n;
+
+  // wait state
+  input [LQ_PTR_W-1:0] alloc_lq_head;
+  input [LQ_ENTRIES-1:0] lq_waiting;
+  input [LQ_ENTRIES*WAIT_W-1:0] lq_wait_kind;
+  input [LQ_ENTRIES*WAIT_ARG_W-1:0] lq_wait_arg;
+  input [LQ_ENTRIES-1:0] lq_link_mask;
+  input [LQ_ENTRIES-1:0] lq_older_addr_known;
+
+  // wake-up sources
+  input [SQ_ENTRIES-1:0] sq_addr_ready;
+  input [SQ_ENTRIES-1:0] sq_data_ready;
+  input sq_sd_fire;
+  input [SQ_IDX_W-1:0] sd_idx;
+  input fill_valid;
+  input [MSHR_TAG_W-1:0] fill_tag;
+  input [SB_ENTRIES-1:0] sb_valid;
+  input fl_valid;
+
+  // reissue
+  input rp_lp0_pick;
+  input [LQ_IDX_W-1:0] rp_lp0_pick_idx;
+  input rp_lp1_pick;
+  input [LQ_IDX_W-1:0] rp_lp1_pick_idx;
+  input rp_lp0_s0_valid;
+  input [LQ_IDX_W-1:0] rp_lp0_s0_idx;
+  input rp_lp1_s0_valid;
+  input [LQ_IDX_W-1:0] rp_lp1_s0_idx;
+
+  // flush request
+  input fr_valid;
+  input [ROB_POS_W-1:0] fr_rob;
+  input [FLUSH_CAUSE_W-1:0] fr_cause;
+  input rp_ev_flush_store_load;
+  input rp_ev_flush_order;
+
+  // flush position, from the top
+  input [ROB_POS_W-1:0] fl_rob;
+
+  // place of an entry counting from the lq head
+  function automatic int age_rank(input [LQ_IDX_W-1:0] idx, input [LQ_PTR_W-1:0] head);
+    int place;
+    int start;
+    begin
+      place = int'(idx);
+      start = int'(head[LQ_IDX_W-1:0]);
+      age_rank = (place >= start) ? place - start : place + LQ_ENTRIES - start;
+    end
+  endfunction
+
+  // readiness of every waiting entry, with fill wake-ups held while the entry waits
+  logic [LQ_ENTRIES-1:0] ready;
+  logic [LQ_ENTRIES-1:0] fill_woken;
+  logic [LQ_ENTRIES-1:0] fill_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_seen <= '0;
+    end else begin
+      fill_seen <= lq_waiting & (fill_seen | fill_woken);
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      logic [WAIT_ARG_W-1:0] arg;
+      logic linked;
+      logic holds;
+      arg = lq_wait_arg[entry*WAIT_ARG_W+:WAIT_ARG_W];
+      linked = lq_link_mask[entry];
+      fill_woken[entry] = 1'b0;
+      case (lq_wait_kind[entry*WAIT_W+:WAIT_W])
+        WAIT_NONE: holds = 1'b1;
+        WAIT_DATA:
+        holds = sq_data_ready[arg[SQ_IDX_W-1:0]] || !linked || (sq_sd_fire && sd_idx == arg[SQ_IDX_W-1:0]);
+        WAIT_COMMIT: holds = !linked;
+        WAIT_DRAIN: holds = !sb_valid[arg[SB_IDX_W-1:0]];
+        WAIT_ADDR: holds = lq_older_addr_known[entry];
+        WAIT_FILL: begin
+          fill_woken[entry] = fill_valid && fill_tag == arg[MSHR_TAG_W-1:0];
+          holds = fill_woken[entry] || fill_seen[entry];
+        end
+        WAIT_ANY_FILL: begin
+          fill_woken[entry] = fill_valid;
+          holds = fill_woken[entry] || fill_seen[entry];
+        end
+        WAIT_PRED: holds = sq_addr_ready[arg[SQ_IDX_W-1:0]] || !linked;
+        default: holds = 1'b0;
+      endcase
+      ready[entry] = lq_waiting[entry] && holds;
+    end
+  end
+
+  // picks
+  a_pick0_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_lp0_pick |-> rp_lp0_pick_idx < LQ_ENTRIES && ready[rp_lp0_pick_idx])
+  else
+    $error(
+        "chl_replay: pick 0 names entry %0d, which is not waiting and ready",
+        $sampled(
+            rp_lp0_pick_idx
+        )
+    );
+
+  a_pick1_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_lp1_pick |-> rp_lp1_pick_idx < LQ_ENTRIES && ready[rp_lp1_pick_idx])
+  else
+    $error(
+        "chl_replay: pick 1 names entry %0d, which is not waiting and ready",
+        $sampled(
+            rp_lp1_pick_idx
+        )
+    );
+
+  a_pick_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_lp1_pick |-> rp_lp0_pick && age_rank(
+      rp_lp0_pick_idx, alloc_lq_head
+  ) < age_rank(
+      rp_lp1_pick_idx, alloc_lq_head
+  ))
+  else
+    $error(
+        "chl_replay: pick 1 (entry %0d) without an older pick 0 (entry %0d)",
+        $sampled(
+            rp_lp1_pick_idx
+        ),
+        $sampled(
+            rp_lp0_pick_idx
+        )
+    );
+
+  a_no_pick_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_valid |-> !rp_lp0_pick && !rp_lp1_pick)
+  else $error("chl_replay: pick in a flush cycle");
+
+  // s0 of the reissue
+  a_s0_valid0 :
+  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> rp_lp0_s0_valid == $past(
+      rp_lp0_pick
+  ) && (!rp_lp0_s0_valid || rp_lp0_s0_idx == $past(
+      rp_lp0_pick_idx
+  )))
+  else $error("chl_replay: s0 of pipe 0 is not the pick of the cycle before");
+
+  a_s0_valid1 :
+  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> rp_lp1_s0_valid == $past(
+      rp_lp1_pick
+  ) && (!rp_lp1_s0_valid || rp_lp1_s0_idx == $past(
+      rp_lp1_pick_idx
+  )))
+  else $error("chl_replay: s0 of pipe 1 is not the pick of the cycle before");
+
+  a_s0_not_waiting0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_lp0_s0_valid |-> !lq_waiting[rp_lp0_s0_idx])
+  else $error("chl_replay: entry %0d in s0 of pipe 0 is still waiting", $sampled(rp_lp0_s0_idx));
+
+  a_s0_not_waiting1 :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_lp1_s0_valid |-> !lq_waiting[rp_lp1_s0_idx])
+  else $error("chl_replay: entry %0d in s0 of pipe 1 is still waiting", $sampled(rp_lp1_s0_idx));
+
+  // flush request
+  a_fr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid && !(fl_valid && !rob_older(
+      fr_rob, fl_rob
+  )) |=> fr_valid && (fr_rob == $past(
+      fr_rob
+  ) || rob_older(
+      fr_rob, $past(fr_rob)
+  )))
+  else
+    $error(
+        "chl_replay: flush request for %h dropped or made younger without a flush", $past(fr_rob)
+    );
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rp_lp0_pick, rp_lp1_pick, rp_lp0_s0_valid, rp_lp1_s0_valid, fr_valid}
+  ))
+  else $error("chl_replay: unknown value on a control output");
+
+  // every ready entry older than a pick, or left out of two picks, is a fault
+  genvar e;
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_entry
+      a_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ready[e] && !fl_valid |-> rp_lp0_pick && age_rank(
+          rp_lp0_pick_idx, alloc_lq_head
+      ) <= age_rank(
+          e, alloc_lq_head
+      ))
+      else
+        $error(
+            "chl_replay: ready entry %0d is older than pick 0 (entry %0d)",
+            e,
+            $sampled(
+                rp_lp0_pick_idx
+            )
+        );
+
+      a_second_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ready[e] && !fl_valid && rp_lp0_pick_idx != e |-> rp_lp1_pick && age_rank(
+          rp_lp1_pick_idx, alloc_lq_head
+      ) <= age_rank(
+          e, alloc_lq_head
+      ))
+      else
+        $error(
+            "chl_replay: ready entry %0d is older than pick 1 (entry %0d)",
+            e,
+            $sampled(
+                rp_lp1_pick_idx
+            )
+        );
+    end
+  endgenerate
+
+endmodule
+
+bind chl_replay chl_replay_chk #(
+    .LQ_ENTRIES (LQ_ENTRIES),
+    .SQ_ENTRIES (SQ_ENTRIES),
+    .SB_ENTRIES (SB_ENTRIES),
+    .MDP_ENTRIES(MDP_ENTRIES)
+) u_chl_replay_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_lq_head(alloc_lq_head),
+    .lq_waiting(lq_waiting),
+    .lq_wait_kind(lq_wait_kind),
+    .lq_wait_arg(lq_wait_arg),
+    .lq_link_mask(lq_link_mask),
+    .lq_older_addr_known(lq_older_addr_known),
+    .sq_addr_ready(sq_addr_ready),
+    .sq_data_ready(sq_data_ready),
+    .sq_sd_fire(sq_sd_fire),
+    .sd_idx(sd_idx),
+    .fill_valid(fill_valid),
+    .fill_tag(fill_tag),
+    .sb_valid(sb_valid),
+    .fl_valid(fl_valid),
+    .rp_lp0_pick(rp_lp0_pick),
+    .rp_lp0_pick_idx(rp_lp0_pick_idx),
+    .rp_lp1_pick(rp_lp1_pick),
+    .rp_lp1_pick_idx(rp_lp1_pick_idx),
+    .rp_lp0_s0_valid(rp_lp0_s0_valid),
+    .rp_lp0_s0_idx(rp_lp0_s0_idx),
+    .rp_lp1_s0_valid(rp_lp1_s0_valid),
+    .rp_lp1_s0_idx(rp_lp1_s0_idx),
+    .fr_valid(fr_valid),
+    .fr_rob(fr_rob),
+    .fr_cause(fr_cause),
+    .rp_ev_flush_store_load(rp_ev_flush_store_load),
+    .rp_ev_flush_order(rp_ev_flush_order),
+    .fl_rob(chl_lsq.fl_rob)
+);
