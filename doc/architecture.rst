@@ -87,11 +87,11 @@ A load that cannot complete records a wait condition in its LQ entry. Every cond
    * - older store addresses
      - every SQ entry in the load's mask has its address
    * - fill of MSHR tag t
-     - a fill of t in this cycle
+     - a fill of t has been seen since the wait was recorded
    * - any fill
-     - any fill in this cycle
+     - any fill has been seen since the wait was recorded
 
-A fill is an event, so the load pipe compares the fills of the load's S1, S2 and S3 cycles with the tag of a miss, and a load whose fill has already arrived records no wait. From the cycle after S3 the LQ entry holds the wait and the replay unit sees every later fill.
+A fill is an event, so the load pipe compares the fills of the load's S1, S2 and S3 cycles with the tag of a miss, and a load whose fill has already arrived records no wait. From the cycle after S3 the LQ entry holds the wait, and the replay unit keeps a fill-seen bit for each waiting entry until the entry is picked. The bit is needed because one fill can wake more loads than the two that are picked in its cycle.
 
 Each cycle the replay unit picks the two oldest ready loads, counting from the LQ head, and sends the oldest to pipe 0. The pick uses the events of the same cycle, so a load waiting for store data that is transferred in cycle M is read in M+1 and is in S1 in M+2. Pipe 0 always carries the oldest ready load and wins L1D bank conflicts, so the oldest load cannot starve. No pick is made in a flush cycle.
 

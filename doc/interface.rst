@@ -627,7 +627,7 @@ Requests that meet
    * - store data and a load's S1 on one SQ entry in cycle N
      - the search sees the entry without data. If the load selects it, S2 finds the data ready in N+1 and forwards
    * - store data and a load's S2 on one SQ entry in cycle N
-     - S2 sees no data and the load waits. It is ready from cycle N+1 and is reissued from the LQ
+     - S2 sees no data and the load waits. Its wait is recorded at the end of S3 (cycle N+1), so it is picked in cycle N+2 at the earliest and is in S1 in cycle N+4
    * - store address and a load's S1 in cycle N
      - the search does not see the new address. In conservative mode the load waits for that address
    * - commit and allocation in one cycle
