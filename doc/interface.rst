@@ -281,7 +281,7 @@ SQ completion
      - 64
      - result of LR, SC (0 success, 1 failure) and AMOs, and 0 for other ops
 
-A store completes once its address and its data have been transferred, or once its address has been transferred with ``sa_fault`` high. The completion is output no earlier than cycle N+3 for an address transferred in cycle N and no earlier than cycle M+2 for data transferred in cycle M. Up to two completions go out a cycle, oldest first, and every SQ op completes exactly once unless it is flushed first. The ROB commits an SQ op only after its completion.
+A store completes once its address and its data have been transferred. A store that takes an exception at its address, because ``sa_fault`` is high or because the unit rejects the access (see the known issues), completes once its address has been transferred, whether or not its data has arrived. The completion is output no earlier than cycle N+3 for an address transferred in cycle N and, for a store without an exception, no earlier than cycle M+2 for data transferred in cycle M. Up to two completions go out a cycle, oldest first, and every SQ op completes exactly once unless it is flushed first. The ROB commits an SQ op only after its completion.
 
 Flush request and flush
 ~~~~~~~~~~~~~~~~~~~~~~~
