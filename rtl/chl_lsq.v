@@ -470,6 +470,43 @@ module chl_lsq (
   wire rp_ev_flush_store_load;
   wire rp_ev_flush_order;
 
+  // ordering
+  wire sq_a1_valid;
+  wire [SQ_IDX_W-1:0] sq_a1_idx;
+  wire [ROB_POS_W-1:0] sq_a1_rob;
+  wire [LINE_W-1:0] sq_a1_line;
+  wire [LINE_OFF_W-1:0] sq_a1_start;
+  wire [LINE_OFF_W-1:0] sq_a1_end;
+  wire sq_a1_split;
+  wire [LINE_W-1:0] sq_a1_line2;
+  wire [LINE_OFF_W-1:0] sq_a1_end2;
+  wire [LINE_W-1:0] sq_head0_line2;
+  wire [LINE_OFF_W-1:0] sq_head0_end2;
+  wire [LINE_W-1:0] sq_head1_line2;
+  wire [LINE_OFF_W-1:0] sq_head1_end2;
+  wire lp0_s0_bounce;
+  wire lp0_s1_split;
+  wire [LINE_W-1:0] lp0_s1_line2;
+  wire [LINE_OFF_W-1:0] lp0_s1_end2;
+  wire lp0_s1_half;
+  wire [LINE_W-1:0] lp0_s2_line;
+  wire lp1_s0_bounce;
+  wire lp1_s1_split;
+  wire [LINE_W-1:0] lp1_s1_line2;
+  wire [LINE_OFF_W-1:0] lp1_s1_end2;
+  wire lp1_s1_half;
+  wire [LINE_W-1:0] lp1_s2_line;
+  wire lq_lp0_rd_split;
+  wire [LINE_W-1:0] lq_lp0_rd_line2;
+  wire [LINE_OFF_W-1:0] lq_lp0_rd_end2;
+  wire lq_lp1_rd_split;
+  wire [LINE_W-1:0] lq_lp1_rd_line2;
+  wire [LINE_OFF_W-1:0] lq_lp1_rd_end2;
+  wire [LQ_ENTRIES-1:0] lq_sl_cand;
+  wire [LQ_ENTRIES-1:0] lq_ll_cand0;
+  wire [LQ_ENTRIES-1:0] lq_ll_cand1;
+  wire [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
+
   // control
   wire reg_conservative;
   wire reg_mdp_disable;
@@ -613,6 +650,15 @@ module chl_lsq (
       .sq_lp1_s2_split     (sq_lp1_s2_split),
       .sq_lp1_s2_data      (sq_lp1_s2_data),
       .sq_lp1_s2_data_ready(sq_lp1_s2_data_ready),
+      .sq_a1_valid          (sq_a1_valid),
+      .sq_a1_idx            (sq_a1_idx),
+      .sq_a1_rob            (sq_a1_rob),
+      .sq_a1_line           (sq_a1_line),
+      .sq_a1_start          (sq_a1_start),
+      .sq_a1_end            (sq_a1_end),
+      .sq_a1_split          (sq_a1_split),
+      .sq_a1_line2          (sq_a1_line2),
+      .sq_a1_end2           (sq_a1_end2),
       .sq_addr_ready       (sq_addr_ready),
       .sq_data_ready       (sq_data_ready),
       .sq_head0_op         (sq_head0_op),
@@ -622,6 +668,8 @@ module chl_lsq (
       .sq_head0_end        (sq_head0_end),
       .sq_head0_split      (sq_head0_split),
       .sq_head0_data       (sq_head0_data),
+      .sq_head0_line2      (sq_head0_line2),
+      .sq_head0_end2       (sq_head0_end2),
       .sq_head1_op         (sq_head1_op),
       .sq_head1_rob        (sq_head1_rob),
       .sq_head1_line       (sq_head1_line),
@@ -629,6 +677,8 @@ module chl_lsq (
       .sq_head1_end        (sq_head1_end),
       .sq_head1_split      (sq_head1_split),
       .sq_head1_data       (sq_head1_data),
+      .sq_head1_line2      (sq_head1_line2),
+      .sq_head1_end2       (sq_head1_end2),
       .cpl0_valid          (cpl0_valid),
       .cpl0_rob            (cpl0_rob),
       .cpl0_exc            (cpl0_exc),
@@ -667,6 +717,9 @@ module chl_lsq (
       .lq_rd_line      (lq_lp0_rd_line),
       .lq_rd_start     (lq_lp0_rd_start),
       .lq_rd_end       (lq_lp0_rd_end),
+      .lq_rd_split     (lq_lp0_rd_split),
+      .lq_rd_line2     (lq_lp0_rd_line2),
+      .lq_rd_end2      (lq_lp0_rd_end2),
       .lp_s1_valid     (lp0_s1_valid),
       .lp_s1_search    (lp0_s1_search),
       .lp_s1_idx       (lp0_s1_idx),
@@ -675,6 +728,11 @@ module chl_lsq (
       .lp_s1_end       (lp0_s1_end),
       .lp_s1_mask      (lp0_s1_mask),
       .lp_s1_mask_lo   (lp0_s1_mask_lo),
+      .lp_s0_bounce    (lp0_s0_bounce),
+      .lp_s1_split     (lp0_s1_split),
+      .lp_s1_line2     (lp0_s1_line2),
+      .lp_s1_end2      (lp0_s1_end2),
+      .lp_s1_half      (lp0_s1_half),
       .sq_s1_hit       (sq_lp0_s1_hit),
       .sq_s1_hit_oh    (sq_lp0_s1_hit_oh),
       .sq_s1_unknown   (sq_lp0_s1_unknown),
@@ -701,6 +759,7 @@ module chl_lsq (
       .lp_s2_fwd_valid (lp0_s2_fwd_valid),
       .lp_s2_fwd_sb    (lp0_s2_fwd_sb),
       .lp_s2_fwd_rob   (lp0_s2_fwd_rob),
+      .lp_s2_line      (lp0_s2_line),
       .l1_rsp_valid    (l1ld0_rsp_valid),
       .l1_rsp_status   (l1ld0_rsp_status),
       .l1_rsp_tag      (l1ld0_rsp_tag),
@@ -752,6 +811,9 @@ module chl_lsq (
       .lq_rd_line      (lq_lp1_rd_line),
       .lq_rd_start     (lq_lp1_rd_start),
       .lq_rd_end       (lq_lp1_rd_end),
+      .lq_rd_split     (lq_lp1_rd_split),
+      .lq_rd_line2     (lq_lp1_rd_line2),
+      .lq_rd_end2      (lq_lp1_rd_end2),
       .lp_s1_valid     (lp1_s1_valid),
       .lp_s1_search    (lp1_s1_search),
       .lp_s1_idx       (lp1_s1_idx),
@@ -760,6 +822,11 @@ module chl_lsq (
       .lp_s1_end       (lp1_s1_end),
       .lp_s1_mask      (lp1_s1_mask),
       .lp_s1_mask_lo   (lp1_s1_mask_lo),
+      .lp_s0_bounce    (lp1_s0_bounce),
+      .lp_s1_split     (lp1_s1_split),
+      .lp_s1_line2     (lp1_s1_line2),
+      .lp_s1_end2      (lp1_s1_end2),
+      .lp_s1_half      (lp1_s1_half),
       .sq_s1_hit       (sq_lp1_s1_hit),
       .sq_s1_hit_oh    (sq_lp1_s1_hit_oh),
       .sq_s1_unknown   (sq_lp1_s1_unknown),
@@ -786,6 +853,7 @@ module chl_lsq (
       .lp_s2_fwd_valid (lp1_s2_fwd_valid),
       .lp_s2_fwd_sb    (lp1_s2_fwd_sb),
       .lp_s2_fwd_rob   (lp1_s2_fwd_rob),
+      .lp_s2_line      (lp1_s2_line),
       .l1_rsp_valid    (l1ld1_rsp_valid),
       .l1_rsp_status   (l1ld1_rsp_status),
       .l1_rsp_tag      (l1ld1_rsp_tag),
@@ -850,16 +918,25 @@ module chl_lsq (
       .lq_lp0_rd_line     (lq_lp0_rd_line),
       .lq_lp0_rd_start    (lq_lp0_rd_start),
       .lq_lp0_rd_end      (lq_lp0_rd_end),
+      .lq_lp0_rd_split    (lq_lp0_rd_split),
+      .lq_lp0_rd_line2    (lq_lp0_rd_line2),
+      .lq_lp0_rd_end2     (lq_lp0_rd_end2),
       .lp0_s1_valid       (lp0_s1_valid),
       .lp0_s1_idx         (lp0_s1_idx),
       .lp0_s1_line        (lp0_s1_line),
       .lp0_s1_start       (lp0_s1_start),
       .lp0_s1_end         (lp0_s1_end),
+      .lp0_s0_bounce      (lp0_s0_bounce),
+      .lp0_s1_split       (lp0_s1_split),
+      .lp0_s1_line2       (lp0_s1_line2),
+      .lp0_s1_end2        (lp0_s1_end2),
+      .lp0_s1_half        (lp0_s1_half),
       .lp0_s2_wr          (lp0_s2_wr),
       .lp0_s2_idx         (lp0_s2_idx),
       .lp0_s2_fwd_valid   (lp0_s2_fwd_valid),
       .lp0_s2_fwd_sb      (lp0_s2_fwd_sb),
       .lp0_s2_fwd_rob     (lp0_s2_fwd_rob),
+      .lp0_s2_line        (lp0_s2_line),
       .lp0_s3_valid       (lp0_s3_valid),
       .lp0_s3_idx         (lp0_s3_idx),
       .lp0_s3_done        (lp0_s3_done),
@@ -873,16 +950,25 @@ module chl_lsq (
       .lq_lp1_rd_line     (lq_lp1_rd_line),
       .lq_lp1_rd_start    (lq_lp1_rd_start),
       .lq_lp1_rd_end      (lq_lp1_rd_end),
+      .lq_lp1_rd_split    (lq_lp1_rd_split),
+      .lq_lp1_rd_line2    (lq_lp1_rd_line2),
+      .lq_lp1_rd_end2     (lq_lp1_rd_end2),
       .lp1_s1_valid       (lp1_s1_valid),
       .lp1_s1_idx         (lp1_s1_idx),
       .lp1_s1_line        (lp1_s1_line),
       .lp1_s1_start       (lp1_s1_start),
       .lp1_s1_end         (lp1_s1_end),
+      .lp1_s0_bounce      (lp1_s0_bounce),
+      .lp1_s1_split       (lp1_s1_split),
+      .lp1_s1_line2       (lp1_s1_line2),
+      .lp1_s1_end2        (lp1_s1_end2),
+      .lp1_s1_half        (lp1_s1_half),
       .lp1_s2_wr          (lp1_s2_wr),
       .lp1_s2_idx         (lp1_s2_idx),
       .lp1_s2_fwd_valid   (lp1_s2_fwd_valid),
       .lp1_s2_fwd_sb      (lp1_s2_fwd_sb),
       .lp1_s2_fwd_rob     (lp1_s2_fwd_rob),
+      .lp1_s2_line        (lp1_s2_line),
       .lp1_s3_valid       (lp1_s3_valid),
       .lp1_s3_idx         (lp1_s3_idx),
       .lp1_s3_done        (lp1_s3_done),
@@ -893,11 +979,24 @@ module chl_lsq (
       .rp_lp1_pick        (rp_lp1_pick),
       .rp_lp1_pick_idx    (rp_lp1_pick_idx),
       .sq_addr_ready      (sq_addr_ready),
+      .sq_a1_valid         (sq_a1_valid),
+      .sq_a1_idx           (sq_a1_idx),
+      .sq_a1_rob           (sq_a1_rob),
+      .sq_a1_line          (sq_a1_line),
+      .sq_a1_start         (sq_a1_start),
+      .sq_a1_end           (sq_a1_end),
+      .sq_a1_split         (sq_a1_split),
+      .sq_a1_line2         (sq_a1_line2),
+      .sq_a1_end2          (sq_a1_end2),
       .lq_waiting         (lq_waiting),
       .lq_wait_kind       (lq_wait_kind),
       .lq_wait_arg        (lq_wait_arg),
       .lq_link_mask       (lq_link_mask),
-      .lq_older_addr_known(lq_older_addr_known)
+      .lq_older_addr_known(lq_older_addr_known),
+      .lq_sl_cand         (lq_sl_cand),
+      .lq_ll_cand0        (lq_ll_cand0),
+      .lq_ll_cand1        (lq_ll_cand1),
+      .lq_rob             (lq_rob)
   );
 
   chl_replay #(
@@ -914,6 +1013,10 @@ module chl_lsq (
       .lq_wait_arg           (lq_wait_arg),
       .lq_link_mask          (lq_link_mask),
       .lq_older_addr_known   (lq_older_addr_known),
+      .lq_sl_cand            (lq_sl_cand),
+      .lq_ll_cand0           (lq_ll_cand0),
+      .lq_ll_cand1           (lq_ll_cand1),
+      .lq_rob                (lq_rob),
       .sq_addr_ready         (sq_addr_ready),
       .sq_data_ready         (sq_data_ready),
       .sq_sd_fire            (sq_sd_fire),
@@ -922,6 +1025,7 @@ module chl_lsq (
       .fill_tag              (l1fill_tag),
       .sb_valid              (sb_valid),
       .fl_valid              (fl_valid),
+      .fl_rob                (fl_rob),
       .rp_lp0_pick           (rp_lp0_pick),
       .rp_lp0_pick_idx       (rp_lp0_pick_idx),
       .rp_lp1_pick           (rp_lp1_pick),
@@ -959,6 +1063,8 @@ module chl_lsq (
       .sq_head0_end        (sq_head0_end),
       .sq_head0_split      (sq_head0_split),
       .sq_head0_data       (sq_head0_data),
+      .sq_head0_line2      (sq_head0_line2),
+      .sq_head0_end2       (sq_head0_end2),
       .sq_head1_op         (sq_head1_op),
       .sq_head1_rob        (sq_head1_rob),
       .sq_head1_line       (sq_head1_line),
@@ -966,6 +1072,8 @@ module chl_lsq (
       .sq_head1_end        (sq_head1_end),
       .sq_head1_split      (sq_head1_split),
       .sq_head1_data       (sq_head1_data),
+      .sq_head1_line2      (sq_head1_line2),
+      .sq_head1_end2       (sq_head1_end2),
       .l1st0_valid         (l1st0_valid),
       .l1st0_ready         (l1st0_ready),
       .l1st0_addr          (l1st0_addr),
