@@ -1,0 +1,55 @@
+module tb_coh
+  import tb_pkg::*;
+(
+    input clk,
+    input rst_n,
+    output logic coh_valid,
+    input coh_ready,
+    output logic [LINE_W-1:0] coh_line,
+    output logic coh_kind
+);
+
+  bit pending;
+  int sent_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) pending = 0;
+    else if (coh_valid && coh_ready) begin
+      pending = 0;
+      sent_cycle = cyc;
+    end
+  end
+
+  // a line with a miss outstanding is left alone, so a fill never meets its own invalidation
+  function automatic bit pick(output longint line);
+    int n = line_pool.size() + err_pool.size();
+    if (n == 0) return 0;
+    for (int tries = 0; tries < 4; tries++) begin
+      int i = urand(0, n - 1);
+      line = i < line_pool.size() ? line_pool[i] : err_pool[i-line_pool.size()];
+      if (!mshr_pending(line)) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) coh_valid = 0;
+    else if (!finished) begin
+      if (!pending && (coh_force || pml(pml_coh))) begin
+        longint line;
+        if (pick(line)) begin
+          pending = 1;
+          coh_force = 0;
+          coh_line = LINE_W'(line);
+          coh_kind = 1'($urandom);
+        end
+      end
+      coh_valid = pending;
+      if (!pending) begin
+        coh_line = LINE_W'(urand64());
+        coh_kind = 1'($urandom);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,230 @@
+module tb_l1d
+  import tb_pkg::*;
+(
+    input clk,
+    input rst_n,
+
+    input l1ld0_req_valid,
+    output logic l1ld0_req_ready,
+    input [PA_W-1:0] l1ld0_req_addr,
+    input [1:0] l1ld0_req_size,
+    output logic l1ld0_rsp_valid,
+    output logic [1:0] l1ld0_rsp_status,
+    output logic [3:0] l1ld0_rsp_tag,
+    output logic [63:0] l1ld0_rsp_data,
+    input l1ld1_req_valid,
+    output logic l1ld1_req_ready,
+    input [PA_W-1:0] l1ld1_req_addr,
+    input [1:0] l1ld1_req_size,
+    output logic l1ld1_rsp_valid,
+    output logic [1:0] l1ld1_rsp_status,
+    output logic [3:0] l1ld1_rsp_tag,
+    output logic [63:0] l1ld1_rsp_data,
+    output logic l1fill_valid,
+    output logic [3:0] l1fill_tag,
+
+    input l1st0_valid,
+    output logic l1st0_ready,
+    input [DW_W-1:0] l1st0_addr,
+    input [63:0] l1st0_data,
+    input [7:0] l1st0_mask,
+    input l1st1_valid,
+    output logic l1st1_ready,
+    input [DW_W-1:0] l1st1_addr,
+    input [63:0] l1st1_data,
+    input [7:0] l1st1_mask,
+
+    input l1at_req_valid,
+    output logic l1at_req_ready,
+    input [1:0] l1at_req_kind,
+    input [3:0] l1at_req_fn,
+    input [PA_W-1:0] l1at_req_addr,
+    input [1:0] l1at_req_size,
+    input [63:0] l1at_req_data,
+    output logic l1at_rsp_valid,
+    output logic [63:0] l1at_rsp_data,
+    output logic l1at_rsp_err,
+    output logic l1at_rsp_sc_fail,
+
+    input coh_valid,
+    input coh_ready,
+    input [LINE_W-1:0] coh_line,
+    input coh_kind
+);
+
+  typedef struct {
+    int due;
+    bit [1:0] status;
+    bit [3:0] tag;
+    bit [63:0] data;
+  } rsp_t;
+  rsp_t rsp_q[2][$];
+
+  logic refuse0;
+  logic refuse1;
+
+  // banks are doublewords of the line, an access takes every bank it touches
+  function automatic bit [7:0] banks(bit [PA_W-1:0] addr, bit [1:0] size);
+    bit [7:0] m = 0;
+    for (int i = 0; i < nbytes(size); i++) begin
+      bit [PA_W-1:0] b = addr + PA_W'(i);
+      m[b[5:3]] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  assign l1ld0_req_ready = rst_n && !refuse0;
+  assign l1ld1_req_ready = rst_n && !refuse1 && (all_hit ||
+      !(l1ld0_req_valid && |(banks(l1ld0_req_addr, l1ld0_req_size) &
+                             banks(l1ld1_req_addr, l1ld1_req_size))));
+
+  function automatic bit present(longint line);
+    if (all_hit) return 1;
+    if (line_present.exists(line)) return line_present[line];
+    return 0;
+  endfunction
+
+  function automatic rsp_t lookup(bit [PA_W-1:0] addr);
+    rsp_t r;
+    longint line = longint'(addr >> 6);
+    r.due = cyc + 2;
+    r.tag = 4'($urandom);
+    r.data = urand64();
+    if (err_line.exists(line) && !all_hit) begin
+      r.status = L1_ERROR;
+      return r;
+    end
+    if (present(line)) begin
+      r.status = L1_HIT;
+      for (int i = 0; i < 8; i++) begin
+        longint b = longint'(addr) + i;
+        if ((b >>> 6) == line) r.data[8*i+:8] = l1_byte(b);
+      end
+      return r;
+    end
+    for (int t = 0; t < mshr_count; t++) begin
+      if (mshr_valid[t] && mshr_line[t] == line) begin
+        r.status = L1_MISS;
+        r.tag = 4'(t);
+        return r;
+      end
+    end
+    for (int t = 0; t < mshr_count; t++) begin
+      if (!mshr_valid[t]) begin
+        mshr_valid[t] = 1;
+        mshr_line[t] = line;
+        mshr_due[t] = cyc + urand(fill_min, fill_max);
+        r.status = L1_MISS;
+        r.tag = 4'(t);
+        return r;
+      end
+    end
+    r.status = L1_MISS_NO_MSHR;
+    return r;
+  endfunction
+
+  int fill_now;
+
+  task automatic reset_state();
+    rsp_q[0].delete();
+    rsp_q[1].delete();
+    for (int t = 0; t < MAX_MSHR; t++) mshr_valid[t] = 0;
+    fill_requests.delete();
+    fill_now = -1;
+  endtask
+
+  // requests see the array as it was before this cycle's fill, stores and invalidations
+  always @(posedge clk) begin
+    if (!rst_n) reset_state();
+    else begin
+      if (l1ld0_req_valid && l1ld0_req_ready) rsp_q[0].push_back(lookup(l1ld0_req_addr));
+      if (l1ld1_req_valid && l1ld1_req_ready) rsp_q[1].push_back(lookup(l1ld1_req_addr));
+      if (l1fill_valid) begin
+        line_present[mshr_line[l1fill_tag]] = 1;
+        mshr_valid[l1fill_tag] = 0;
+      end
+      if (l1st0_valid && l1st0_ready) l1_write(longint'(l1st0_addr), l1st0_data, l1st0_mask);
+      if (l1st1_valid && l1st1_ready) l1_write(longint'(l1st1_addr), l1st1_data, l1st1_mask);
+      if (coh_valid && coh_ready) begin
+        line_present[longint'(coh_line)] = 0;
+        st_coh++;
+      end
+      if (l1at_req_valid && l1at_req_ready)
+        fail("atomic request on the L1D port, though no atomic op was dispatched");
+    end
+  end
+
+  function automatic int pick_fill();
+    int best = -1;
+    if (fill_manual) begin
+      if (fill_requests.size() == 0) return -1;
+      best = fill_requests.pop_front();
+      if (!mshr_valid[best]) begin
+        fail($sformatf("test asked for a fill of tag %0d, which has no miss outstanding", best));
+        return -1;
+      end
+      return best;
+    end
+    for (int t = 0; t < mshr_count; t++)
+      if (mshr_valid[t] && mshr_due[t] <= cyc && (best < 0 || mshr_due[t] < mshr_due[best])) best = t;
+    return best;
+  endfunction
+
+  task automatic drive_rsp(int p);
+    rsp_t r;
+    bit v = 0;
+    r.status = 2'($urandom);
+    r.tag = 4'($urandom);
+    r.data = urand64();
+    if (rsp_q[p].size() > 0 && rsp_q[p][0].due == cyc) begin
+      r = rsp_q[p].pop_front();
+      v = 1;
+    end
+    if (p == 0) begin
+      l1ld0_rsp_valid = v;
+      l1ld0_rsp_status = r.status;
+      l1ld0_rsp_tag = r.tag;
+      l1ld0_rsp_data = r.data;
+    end else begin
+      l1ld1_rsp_valid = v;
+      l1ld1_rsp_status = r.status;
+      l1ld1_rsp_tag = r.tag;
+      l1ld1_rsp_data = r.data;
+    end
+  endtask
+
+  task automatic drive_idle();
+    refuse0 = 0;
+    refuse1 = 0;
+    l1ld0_rsp_valid = 0;
+    l1ld1_rsp_valid = 0;
+    l1fill_valid = 0;
+    l1fill_tag = 0;
+    l1st0_ready = 0;
+    l1st1_ready = 0;
+    l1at_req_ready = 0;
+    l1at_rsp_valid = 0;
+    l1at_rsp_data = 0;
+    l1at_rsp_err = 0;
+    l1at_rsp_sc_fail = 0;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) drive_idle();
+    else if (!finished) begin
+      drive_rsp(0);
+      drive_rsp(1);
+      fill_now = pick_fill();
+      l1fill_valid = fill_now >= 0;
+      l1fill_tag = fill_now >= 0 ? 4'(fill_now) : 4'($urandom);
+      refuse0 = !all_hit && (pct(pct_conflict) || conflict_force[0] > 0);
+      refuse1 = !all_hit && (pct(pct_conflict) || conflict_force[1] > 0);
+      if (conflict_force[0] > 0) conflict_force[0]--;
+      if (conflict_force[1] > 0) conflict_force[1]--;
+      l1st0_ready = all_hit || (!lane_hold && !pct(pct_lane_stall));
+      l1st1_ready = l1st0_ready && (all_hit || (!lane1_hold && !pct(pct_lane1_stall)));
+      l1at_req_ready = !pct(pct_atomic_stall);
+    end
+  end
+
+endmodule

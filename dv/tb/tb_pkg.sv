@@ -1,0 +1,536 @@
+package tb_pkg;
+
+`ifdef CHL_REDUCED
+  localparam int LQ_ENTRIES = 16;
+  localparam int SQ_ENTRIES = 8;
+  localparam int SB_ENTRIES = 4;
+  localparam int MDP_ENTRIES = 64;
+`else
+  localparam int LQ_ENTRIES = 96;
+  localparam int SQ_ENTRIES = 64;
+  localparam int SB_ENTRIES = 16;
+  localparam int MDP_ENTRIES = 1024;
+`endif
+  localparam int MDP_EN = 1;
+  localparam int SB_COALESCE = 1;
+
+`include "chl_defs.vh"
+`include "chl_age.vh"
+
+  localparam int RING = 1024;
+  localparam int ROB_SPAN = 256;
+  localparam int NEVER = 32'h3fff_ffff;
+  localparam int MAX_MSHR = 16;
+
+  // run control
+  string test_name = "smoke";
+  int unsigned seed = 1;
+  bit finished = 0;
+  int fail_count = 0;
+  int cyc = 0;
+
+  function automatic void pass();
+    if (!finished) begin
+      finished = 1;
+      $display("TEST PASSED %s", test_name);
+    end
+    $finish;
+  endfunction
+
+  // random helpers
+  function automatic int urand(int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit pct(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit pml(int per_mille);
+    return ($urandom % 1000) < per_mille;
+  endfunction
+
+  function automatic bit [63:0] urand64();
+    return {$urandom, $urandom};
+  endfunction
+
+  // program generation
+  bit gen_random = 0;
+  int gen_target = 0;
+  int pct_load = 55;
+  int pct_misaligned;
+  int pml_cross;
+  int pml_fault;
+  int pml_error_load;
+  int pct_rob_gap = 30;
+  int rob_gap_max = 3;
+  int pc_pool = 64;
+  bit non_alias = 0;
+  longint stream_line;
+  int push_gap;
+
+  // dispatch, commit and flush
+  int group_max = 4;
+  bit group_full;
+  int pct_dispatch_idle = 10;
+  int pct_commit_idle = 10;
+  int pct_commit_cut = 20;
+  int disp_limit = NEVER;
+  int commit_limit = NEVER;
+  int pml_flush;
+  int pct_flush_regen = 50;
+  int pct_flush_head = 25;
+  int fr_delay_max = 4;
+  int flush_at = -1;
+  bit flush_drop;
+  int last_flush_cyc = -1;
+  int last_flush_victim = -1;
+
+  // address generation
+  int addr_delay_min = 1;
+  int addr_delay_max = 6;
+  int data_delay_min = 1;
+  int data_delay_max = 8;
+  int pct_agu_idle;
+
+  // control register as last written
+  bit [31:0] ctrl_value;
+  int ctrl_write_cyc = -1;
+
+  // l1d
+  bit all_hit = 0;
+  int pct_present = 50;
+  int mshr_count = 4;
+  int fill_min = 4;
+  int fill_max = 30;
+  bit fill_manual = 0;
+  int fill_requests[$];
+  int pct_conflict;
+  int pct_lane_stall;
+  int pct_lane1_stall;
+  int pct_atomic_stall = 30;
+  bit lane_hold = 0;
+  bit lane1_hold = 0;
+  int conflict_force[2] = '{0, 0};
+
+  // coherence
+  int pml_coh = 0;
+  bit coh_force = 0;
+
+  typedef struct {
+    bit is_store;
+    bit [1:0] size;
+    bit sign;
+    bit [PA_W-1:0] addr;
+    bit [63:0] data;
+    bit [63:0] pc;
+    bit [15:0] junk;
+    bit fault;
+    bit [4:0] cause;
+    bit [8:0] rob;
+    int addr_delay;
+    int data_delay;
+    bit addr_hold;
+    bit data_hold;
+    int port;
+    bit disp;
+    int epoch;
+    int idx;
+    int t_disp;
+    bit addr_sent;
+    int t_addr;
+    int addr_pipe;
+    bit data_sent;
+    int t_data;
+    bit done;
+    int t_done;
+    int done_pipe;
+    bit [63:0] res;
+    bit exc;
+    bit [4:0] ecause;
+    int t_commit;
+    int t_drain[2];
+    int n_parts;
+  } op_t;
+
+  op_t prog[RING];
+  int gen_seq = 0;
+  int disp_seq = 0;
+  int ret_seq = 0;
+  int next_pos = 0;
+  int last_progress = 0;
+
+  // statistics
+  int st_loads = 0;
+  int st_stores = 0;
+  int st_exc = 0;
+  int st_flush = 0;
+  int st_flush_head = 0;
+  int st_flush_request = 0;
+  int st_fast_hit = 0;
+  int st_fast_fwd = 0;
+  int st_coh = 0;
+  int st_drain_pairs = 0;
+  int st_lane1_held = 0;
+  int st_conflicts = 0;
+  int st_nomshr = 0;
+  int st_errors = 0;
+  int st_wb_both = 0;
+  int lat_hist[16] = '{default: 0};
+  int xfer_count = 0;
+  int xfer_first = -1;
+  int xfer_last = 0;
+
+  // l1d requests seen, for directed tests
+  typedef struct {
+    int cyc;
+    int pipe;
+    bit [PA_W-1:0] addr;
+    bit [1:0] size;
+    bit accepted;
+  } req_rec_t;
+  req_rec_t req_log[$];
+  bit req_log_on = 0;
+
+  // memory images, one doubleword per key
+  bit [63:0] mem_l1[longint];
+  bit [63:0] mem_ref[longint];
+  bit [63:0] mem_salt;
+
+  function automatic bit [63:0] mix64(bit [63:0] x);
+    x = x + 64'h9e37_79b9_7f4a_7c15;
+    x = (x ^ (x >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    x = (x ^ (x >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic bit [63:0] dw_init(longint dw);
+    return mix64(dw ^ mem_salt);
+  endfunction
+
+  function automatic bit [63:0] l1_dw(longint dw);
+    if (mem_l1.exists(dw)) return mem_l1[dw];
+    return dw_init(dw);
+  endfunction
+
+  function automatic bit [63:0] ref_dw(longint dw);
+    if (mem_ref.exists(dw)) return mem_ref[dw];
+    return dw_init(dw);
+  endfunction
+
+  function automatic bit [7:0] ref_byte(longint a);
+    bit [63:0] d = ref_dw(a >>> 3);
+    return d[8*(a&7)+:8];
+  endfunction
+
+  function automatic void ref_put_byte(longint a, bit [7:0] b);
+    bit [63:0] d = ref_dw(a >>> 3);
+    d[8*(a&7)+:8] = b;
+    mem_ref[a>>>3] = d;
+  endfunction
+
+  function automatic bit [7:0] l1_byte(longint a);
+    bit [63:0] d = l1_dw(a >>> 3);
+    return d[8*(a&7)+:8];
+  endfunction
+
+  function automatic void l1_write(longint dw, bit [63:0] data, bit [7:0] mask);
+    bit [63:0] d = l1_dw(dw);
+    for (int i = 0; i < 8; i++) if (mask[i]) d[8*i+:8] = data[8*i+:8];
+    mem_l1[dw] = d;
+  endfunction
+
+  // lines
+  longint line_pool[$];
+  longint err_pool[$];
+  bit err_line[longint];
+  bit line_present[longint];
+  bit mshr_valid[MAX_MSHR];
+  longint mshr_line[MAX_MSHR];
+  int mshr_due[MAX_MSHR];
+
+  function automatic bit mshr_pending(longint line);
+    for (int t = 0; t < MAX_MSHR; t++) if (mshr_valid[t] && mshr_line[t] == line) return 1;
+    return 0;
+  endfunction
+
+  function automatic int mshr_of(longint line);
+    for (int t = 0; t < MAX_MSHR; t++) if (mshr_valid[t] && mshr_line[t] == line) return t;
+    return -1;
+  endfunction
+
+  // committed doublewords in commit order, as the store buffer must drain them
+  typedef struct {
+    longint dw;
+    bit [7:0] mask;
+    bit [63:0] data;
+    int seq;
+    int part;
+  } drain_t;
+  drain_t drain_q[$];
+
+  // op geometry
+  function automatic int nbytes(bit [1:0] size);
+    return 1 << size;
+  endfunction
+
+  function automatic bit crosses_line(bit [PA_W-1:0] addr, bit [1:0] size);
+    return (int'(addr[5:0]) + nbytes(size)) > 64;
+  endfunction
+
+  function automatic bit [63:0] extend(bit [63:0] raw, bit [1:0] size, bit sign);
+    case (size)
+      2'd0: return sign ? {{56{raw[7]}}, raw[7:0]} : {56'b0, raw[7:0]};
+      2'd1: return sign ? {{48{raw[15]}}, raw[15:0]} : {48'b0, raw[15:0]};
+      2'd2: return sign ? {{32{raw[31]}}, raw[31:0]} : {32'b0, raw[31:0]};
+      default: return raw;
+    endcase
+  endfunction
+
+  function automatic int slot(int seq);
+    return seq & (RING - 1);
+  endfunction
+
+  function automatic int pos_diff(int a, int b);
+    return (a - b) & 511;
+  endfunction
+
+  function automatic bit older(bit [8:0] a, bit [8:0] b);
+    return rob_older(a, b);
+  endfunction
+
+  function automatic bit [15:0] op_word(int s);
+    bit [15:0] w = prog[slot(s)].junk;
+    w[2:0] = prog[slot(s)].is_store ? KIND_STORE : KIND_LOAD;
+    w[4:3] = prog[slot(s)].size;
+    if (!prog[slot(s)].is_store) w[5] = prog[slot(s)].sign;
+    return w;
+  endfunction
+
+  function automatic bit ranges_overlap(bit [PA_W-1:0] a, int na, bit [PA_W-1:0] b, int nb);
+    return (a < b + nb) && (b < a + na);
+  endfunction
+
+  function automatic bit covers(bit [PA_W-1:0] outer, int no, bit [PA_W-1:0] inner, int ni);
+    return (outer <= inner) && (inner + ni <= outer + no);
+  endfunction
+
+  // exception the reference model expects for an op, if any
+  function automatic bit expected_exc(int s, output bit [4:0] cause);
+    cause = 0;
+    if (prog[slot(s)].fault) begin
+      cause = prog[slot(s)].cause;
+      return 1;
+    end
+    if (crosses_line(prog[slot(s)].addr, prog[slot(s)].size)) begin
+      cause = prog[slot(s)].is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+      return 1;
+    end
+    if (!prog[slot(s)].is_store && err_line.exists(longint'(prog[slot(s)].addr >> 6))) begin
+      cause = CAUSE_LOAD_ACCESS;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit [63:0] ref_load_value(int s);
+    bit [63:0] raw = 0;
+    longint a = longint'(prog[slot(s)].addr);
+    for (int i = 0; i < nbytes(prog[slot(s)].size); i++) raw[8*i+:8] = ref_byte(a + i);
+    return extend(raw, prog[slot(s)].size, prog[slot(s)].sign);
+  endfunction
+
+  function automatic void ref_store(int s);
+    longint a = longint'(prog[slot(s)].addr);
+    int n = nbytes(prog[slot(s)].size);
+    drain_t e;
+    int part = 0;
+    e.dw = a >>> 3;
+    e.mask = 0;
+    e.data = 0;
+    e.seq = s;
+    for (int i = 0; i < n; i++) begin
+      longint b = a + i;
+      if ((b >>> 3) != e.dw) begin
+        e.part = part++;
+        drain_q.push_back(e);
+        e.dw = b >>> 3;
+        e.mask = 0;
+        e.data = 0;
+      end
+      e.mask[b&7] = 1'b1;
+      e.data[8*(b&7)+:8] = prog[slot(s)].data[8*i+:8];
+      ref_put_byte(b, prog[slot(s)].data[8*i+:8]);
+    end
+    e.part = part++;
+    drain_q.push_back(e);
+    prog[slot(s)].n_parts = part;
+  endfunction
+
+  // program construction
+  function automatic int push_load(bit [PA_W-1:0] addr, bit [1:0] size, bit sign);
+    return push_op(0, addr, size, sign, 0);
+  endfunction
+
+  function automatic int push_store(bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] data);
+    return push_op(1, addr, size, 1'($urandom), data);
+  endfunction
+
+  function automatic void gen_random_op();
+    bit st = !pct(pct_load);
+    bit [1:0] size = 2'(urand(0, 3));
+    int n = nbytes(size);
+    longint line;
+    int offset;
+    bit [4:0] cause;
+    int s;
+    if (non_alias) line = stream_line++;
+    else line = line_pool[urand(0, line_pool.size() - 1)];
+    if (!st && err_pool.size() > 0 && pml(pml_error_load))
+      line = err_pool[urand(0, err_pool.size() - 1)];
+    offset = urand(0, 64 / n - 1) * n;
+    if (n > 1 && pct(pct_misaligned)) offset = urand(0, 64 - n);
+    if (n > 1 && pml(pml_cross)) offset = urand(64 - n + 1, 63);
+    push_gap = pct(pct_rob_gap) ? urand(1, rob_gap_max) : 0;
+    s = push_op(st, {line[PA_W-7:0], 6'(offset)}, size, 1'($urandom), urand64());
+    push_gap = 0;
+    if (s < 0) return;
+    if (pml(pml_fault)) begin
+      case (urand(0, 2))
+        0: cause = st ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
+        1: cause = st ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        default: cause = st ? CAUSE_STORE_PAGE : CAUSE_LOAD_PAGE;
+      endcase
+      prog[slot(s)].fault = 1;
+      prog[slot(s)].cause = cause;
+    end
+  endfunction
+
+  // line pool with near misses in the upper address bits
+  function automatic void make_pools(int lines, int err_lines);
+    longint base = longint'(urand64() & 64'h0003_ffff_ffff_ffc0) >>> 6;
+    line_pool.delete();
+    err_pool.delete();
+    err_line.delete();
+    for (int i = 0; i < lines; i++) begin
+      longint l;
+      case (i % 4)
+        0: l = base + i;
+        1: l = (base + i - 1) ^ (longint'(1) << 49);
+        2: l = (base + i - 2) ^ (longint'(1) << urand(10, 48));
+        default: l = longint'(urand64() & 64'h0003_ffff_ffff_ffff);
+      endcase
+      line_pool.push_back(l);
+    end
+    for (int i = 0; i < err_lines; i++) begin
+      longint l = base + 1000 + i;
+      err_pool.push_back(l);
+      err_line[l] = 1;
+    end
+  endfunction
+
+  function automatic void presence_random();
+    line_present.delete();
+    foreach (line_pool[i]) line_present[line_pool[i]] = pct(pct_present);
+    foreach (err_pool[i]) line_present[err_pool[i]] = pct(pct_present);
+  endfunction
+
+  function automatic bit op_crosses(int s);
+    return crosses_line(prog[slot(s)].addr, prog[slot(s)].size);
+  endfunction
+
+  function automatic int in_flight();
+    return disp_seq - ret_seq;
+  endfunction
+
+  function automatic string op_state(int s);
+    return $sformatf("op %0d: %s rob %0d addr %h size %0d, LQ/SQ %0d, dispatched %0d, address %0d, data %0d, result %0d",
+                     s, prog[slot(s)].is_store ? "store" : "load", prog[slot(s)].rob, prog[slot(s)].addr,
+                     nbytes(prog[slot(s)].size), prog[slot(s)].idx, prog[slot(s)].t_disp, prog[slot(s)].t_addr,
+                     prog[slot(s)].t_data, prog[slot(s)].t_done);
+  endfunction
+
+  function automatic bit program_idle();
+    return (ret_seq == gen_seq) && (drain_q.size() == 0);
+  endfunction
+
+  // routines of modules and packages are inlined at every call in the C++ model, class methods are not
+  class lib;
+    static function void fail(string msg);
+      fail_count++;
+      if (!finished) begin
+        finished = 1;
+        $display("TEST FAILED %s: %s", test_name, msg);
+      end
+      $error("%s", msg);
+      $finish;
+    endfunction
+
+    static function void op_clear(int s);
+      prog[slot(s)].disp = 0;
+      prog[slot(s)].idx = -1;
+      prog[slot(s)].t_disp = NEVER;
+      prog[slot(s)].addr_sent = 0;
+      prog[slot(s)].t_addr = NEVER;
+      prog[slot(s)].addr_pipe = -1;
+      prog[slot(s)].data_sent = 0;
+      prog[slot(s)].t_data = NEVER;
+      prog[slot(s)].done = 0;
+      prog[slot(s)].t_done = NEVER;
+      prog[slot(s)].done_pipe = -1;
+      prog[slot(s)].res = 0;
+      prog[slot(s)].exc = 0;
+      prog[slot(s)].ecause = 0;
+      prog[slot(s)].t_commit = NEVER;
+      prog[slot(s)].t_drain[0] = NEVER;
+      prog[slot(s)].t_drain[1] = NEVER;
+      prog[slot(s)].n_parts = 0;
+    endfunction
+
+    static function int push_op(bit is_store, bit [PA_W-1:0] addr, bit [1:0] size, bit sign,
+                                   bit [63:0] data);
+      int s = gen_seq;
+      op_t o;
+      if (gen_seq - ret_seq >= RING - 16) begin
+        $display("program window full at op %0d", s);
+        return -1;
+      end
+      o.is_store = is_store;
+      o.size = size;
+      o.sign = sign;
+      o.addr = addr;
+      o.data = data;
+      o.pc = 64'h8000_0000 + 4 * longint'(urand(0, pc_pool - 1));
+      o.junk = 16'($urandom) & 16'hffc0;
+      o.fault = 0;
+      o.cause = 0;
+      o.rob = 9'((next_pos + push_gap) & 511);
+      o.addr_delay = urand(addr_delay_min, addr_delay_max);
+      o.data_delay = urand(data_delay_min, data_delay_max);
+      o.addr_hold = 0;
+      o.data_hold = 0;
+      o.port = -1;
+      o.epoch = prog[slot(s)].epoch + 1;
+      prog[slot(s)] = o;
+      op_clear(s);
+      next_pos = (int'(o.rob) + 1) & 511;
+      gen_seq++;
+      return s;
+    endfunction
+  endclass
+
+  function automatic void fail(string msg);
+    lib::fail(msg);
+  endfunction
+
+  function automatic void op_clear(int s);
+    lib::op_clear(s);
+  endfunction
+
+  function automatic int push_op(bit is_store, bit [PA_W-1:0] addr, bit [1:0] size, bit sign,
+                                 bit [63:0] data);
+    return lib::push_op(is_store, addr, size, sign, data);
+  endfunction
+
+endpackage

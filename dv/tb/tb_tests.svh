@@ -1,0 +1,1338 @@
+  int reset_first_cycle;
+  int loads_at_reset;
+  int stores_at_reset;
+
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // register port, driven between clock edges
+  task automatic reg_write(bit [7:0] addr, bit [31:0] data);
+    reg_req_valid = 1'b1;
+    reg_req_write = 1'b1;
+    reg_req_addr = addr;
+    reg_req_wdata = data;
+    @(negedge clk);
+    while (!reg_req_ready) @(negedge clk);
+    @(posedge clk);
+    #1;
+    reg_req_valid = 1'b0;
+    reg_req_write = 1'b0;
+    if (addr == REG_CTRL) begin
+      ctrl_value = data;
+      ctrl_write_cyc = cyc - 1;
+    end
+  endtask
+
+  task automatic reg_read(bit [7:0] addr, output bit [31:0] data);
+    reg_req_valid = 1'b1;
+    reg_req_write = 1'b0;
+    reg_req_addr = addr;
+    @(negedge clk);
+    while (!reg_req_ready) @(negedge clk);
+    @(posedge clk);
+    #1;
+    reg_req_valid = 1'b0;
+    @(negedge clk);
+    if (!reg_rsp_valid) fail($sformatf("no read data for offset %h in the cycle after the read", addr));
+    data = reg_rsp_rdata;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic reg_expect(bit [7:0] addr, bit [31:0] want, string what);
+    bit [31:0] got;
+    reg_read(addr, got);
+    if (got !== want) fail($sformatf("%s: offset %h reads %h, expected %h", what, addr, got, want));
+  endtask
+
+  // reset: asserted between edges, released just after an edge like a synchronizer output
+  task automatic do_reset(int cycles = 5);
+    @(posedge clk);
+    #3 rst_n = 1'b0;
+    ctrl_value = 0;
+    ctrl_write_cyc = -1;
+    repeat (cycles) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    reset_first_cycle = cyc;
+    loads_at_reset = st_loads;
+    stores_at_reset = st_stores;
+  endtask
+
+  function automatic void quiet();
+    gen_random = 0;
+    gen_target = 0;
+    pct_load = 55;
+    pct_misaligned = 0;
+    pml_cross = 0;
+    pml_fault = 0;
+    pml_error_load = 0;
+    pct_rob_gap = 0;
+    group_max = 4;
+    group_full = 0;
+    pct_dispatch_idle = 0;
+    pct_commit_idle = 0;
+    pct_commit_cut = 0;
+    disp_limit = NEVER;
+    commit_limit = NEVER;
+    pml_flush = 0;
+    flush_at = -1;
+    flush_drop = 0;
+    fr_delay_max = 4;
+    addr_delay_min = 1;
+    addr_delay_max = 1;
+    data_delay_min = 1;
+    data_delay_max = 1;
+    pct_agu_idle = 0;
+    all_hit = 0;
+    pct_present = 100;
+    mshr_count = 4;
+    fill_min = 4;
+    fill_max = 12;
+    fill_manual = 0;
+    pct_conflict = 0;
+    pct_lane_stall = 0;
+    pct_lane1_stall = 0;
+    lane_hold = 0;
+    lane1_hold = 0;
+    conflict_force = '{0, 0};
+    pml_coh = 0;
+    coh_force = 0;
+    non_alias = 0;
+    req_log_on = 1;
+    req_log.delete();
+  endfunction
+
+  function automatic void noisy();
+    pct_load = urand(45, 65);
+    pct_rob_gap = 30;
+    rob_gap_max = 3;
+    pct_dispatch_idle = urand(0, 30);
+    pct_commit_idle = urand(0, 30);
+    pct_commit_cut = 20;
+    addr_delay_min = 1;
+    addr_delay_max = urand(2, 12);
+    data_delay_min = 1;
+    data_delay_max = urand(2, 16);
+    pct_agu_idle = urand(0, 20);
+    pct_present = urand(20, 80);
+    mshr_count = urand(1, 8);
+    fill_min = 3;
+    fill_max = urand(8, 60);
+    pct_conflict = urand(0, 15);
+    pct_lane_stall = urand(0, 40);
+    pct_lane1_stall = urand(0, 50);
+    req_log_on = 0;
+  endfunction
+
+  // reset, then conservative mode and an exact drain stream
+  task automatic start();
+    quiet();
+    do_reset();
+    reg_write(REG_CTRL, (1 << CTRL_CONSERVATIVE_BIT) | (1 << CTRL_COALESCE_DISABLE_BIT));
+  endtask
+
+  function automatic bit [PA_W-1:0] at(int line, int offset);
+    return PA_W'((line_pool[line] <<< 6) + offset);
+  endfunction
+
+  function automatic void hold(int s);
+    prog[slot(s)].addr_hold = 1;
+    prog[slot(s)].data_hold = 1;
+  endfunction
+
+  function automatic void let_addr(int s);
+    prog[slot(s)].addr_hold = 0;
+  endfunction
+
+  function automatic void let_data(int s);
+    prog[slot(s)].data_hold = 0;
+  endfunction
+
+  function automatic void let_all(int s);
+    prog[slot(s)].addr_hold = 0;
+    prog[slot(s)].data_hold = 0;
+  endfunction
+
+  function automatic void all_present();
+    line_present.delete();
+    foreach (line_pool[i]) line_present[line_pool[i]] = 1;
+  endfunction
+
+  task automatic wait_disp(int s, int limit = 300);
+    int t0 = cyc;
+    while (!prog[slot(s)].disp) begin
+      if (cyc - t0 > limit) fail($sformatf("op %0d not dispatched after %0d cycles", s, limit));
+      tick();
+    end
+  endtask
+
+  task automatic wait_done(int s, int limit = 500);
+    int t0 = cyc;
+    while (!prog[slot(s)].done) begin
+      if (cyc - t0 > limit) fail($sformatf("op %0d (rob %0d) has no result after %0d cycles", s,
+                                           prog[slot(s)].rob, limit));
+      tick();
+    end
+  endtask
+
+  task automatic wait_sent(int s, int limit = 300);
+    int t0 = cyc;
+    while (!prog[slot(s)].addr_sent || (prog[slot(s)].is_store && !prog[slot(s)].data_sent && !prog[slot(s)].data_hold)) begin
+      if (cyc - t0 > limit) fail($sformatf("op %0d not sent after %0d cycles", s, limit));
+      tick();
+    end
+  endtask
+
+  task automatic wait_retired(int s, int limit = 1000);
+    int t0 = cyc;
+    while (ret_seq <= s) begin
+      if (cyc - t0 > limit) fail($sformatf("op %0d not committed after %0d cycles", s, limit));
+      tick();
+    end
+  endtask
+
+  task automatic wait_idle(int limit = 20000);
+    int t0 = cyc;
+    while (!program_idle()) begin
+      if (cyc - t0 > limit) fail($sformatf("program not finished after %0d cycles, op %0d of %0d committed",
+                                           limit, ret_seq, gen_seq));
+      tick();
+    end
+  endtask
+
+  task automatic check_memory();
+    foreach (mem_ref[k])
+      if (l1_dw(k) != mem_ref[k])
+        fail($sformatf("memory at dw %h holds %h, program order gives %h", k, l1_dw(k), mem_ref[k]));
+    foreach (mem_l1[k])
+      if (ref_dw(k) != mem_l1[k])
+        fail($sformatf("memory at dw %h holds %h, program order gives %h", k, mem_l1[k], ref_dw(k)));
+  endtask
+
+  task automatic check_counts();
+    reg_expect(REG_CNT_LOADS, 32'(st_loads - loads_at_reset), "LOADS counter");
+    reg_expect(REG_CNT_STORES, 32'(st_stores - stores_at_reset), "STORES counter");
+  endtask
+
+  // fill both queues with held ops: the number taken shows how many entries were free
+  task automatic probe_empty();
+    int first = gen_seq;
+    int last = -1;
+    int same = 0;
+    int t0 = cyc;
+    commit_limit = first;
+    group_max = 4;
+    group_full = 1;
+    pct_dispatch_idle = 0;
+    pml_flush = 0;
+    for (int g = 0; g < SQ_ENTRIES / 2 + 2; g++) begin
+      hold(push_load(at(0, 0), SIZE_DOUBLE, 0));
+      hold(push_load(at(0, 8), SIZE_DOUBLE, 0));
+      hold(push_store(at(1, 0), SIZE_DOUBLE, urand64()));
+      hold(push_store(at(1, 8), SIZE_DOUBLE, urand64()));
+    end
+    while (same < 10) begin
+      tick();
+      if (disp_seq == last) same++;
+      else begin
+        same = 0;
+        last = disp_seq;
+      end
+      if (cyc - t0 > 2000) fail("queue probe did not settle");
+    end
+    if (disp_seq - first != 2 * SQ_ENTRIES)
+      fail($sformatf("empty queues took %0d probe ops, %0d expected", disp_seq - first, 2 * SQ_ENTRIES));
+    flush_drop = 1;
+    flush_at = first;
+    tick(3);
+    flush_drop = 0;
+    commit_limit = NEVER;
+    group_full = 0;
+    if (gen_seq != first || disp_seq != first) fail("queue probe flush left ops behind");
+    tick(3);
+  endtask
+
+  task automatic end_checks(bit counts = 1, bit probe = 1);
+    gen_random = 0;
+    wait_idle();
+    tick(4);
+    check_memory();
+    if (counts) check_counts();
+    if (probe) probe_empty();
+  endtask
+
+  task automatic print_stats();
+    string h = "";
+    int total = 0;
+    foreach (lat_hist[i]) total += lat_hist[i];
+    $display("stats: loads %0d stores %0d exceptions %0d flushes %0d (oldest %0d, requested %0d) coherence %0d",
+             st_loads, st_stores, st_exc, st_flush, st_flush_head, st_flush_request, st_coh);
+    $display("stats: l1d refusals %0d no-mshr %0d errors %0d, drain pairs %0d, lane 1 held %0d, two writebacks %0d",
+             st_conflicts, st_nomshr, st_errors, st_drain_pairs, st_lane1_held, st_wb_both);
+    $display("stats: loads checked at 4 cycles: %0d l1d hits, %0d full forwards", st_fast_hit, st_fast_fwd);
+    for (int i = 4; i < 15; i++) h = {h, $sformatf(" %0d:%0d", i, lat_hist[i])};
+    h = {h, $sformatf(" 15+:%0d", lat_hist[15])};
+    $display("stats: address to writeback cycles of %0d loads:%s", total, h);
+  endtask
+
+  task automatic run_random(int ops);
+    int t0 = cyc;
+    gen_random = 1;
+    gen_target = st_loads + st_stores + ops;
+    while (st_loads + st_stores < gen_target) begin
+      if (cyc - t0 > 40 * ops + 20000) fail("random program did not finish");
+      tick();
+    end
+    gen_random = 0;
+  endtask
+
+  // tests
+  task automatic t_smoke();
+    make_pools(4, 0);
+    all_hit = 1;
+    run_random(300);
+  endtask
+
+  task automatic t_rand(int level);
+    noisy();
+    make_pools(urand(3, 16), 2);
+    presence_random();
+    next_pos = urand(0, 511);
+    if (level >= 1) begin
+      pct_misaligned = 10;
+      pml_cross = 8;
+      pml_fault = 6;
+      pml_error_load = 10;
+      pml_flush = 8;
+      pml_coh = 20;
+    end
+    if (level == 2) begin
+      pml_flush = 60;
+      pct_flush_head = 30;
+    end
+    if (level == 3) begin
+      pct_misaligned = 40;
+      pml_cross = 40;
+      pml_flush = 2;
+    end
+    if (level == 4) pml_cross = 0;
+    run_random(level == 2 ? 2000 : 3000);
+  endtask
+
+  task automatic t_rand_nonalias();
+    make_pools(4, 0);
+    all_hit = 1;
+    non_alias = 1;
+    stream_line = line_pool[0] + 4096;
+    pct_rob_gap = 20;
+    rob_gap_max = 2;
+    next_pos = urand(0, 511);
+    addr_delay_max = 4;
+    data_delay_max = 4;
+    run_random(4000);
+  endtask
+
+  // every third op a store, two loads and one store in random order in each triple
+  task automatic t_throughput();
+    int ops = 100000;
+    int t0;
+    real used;
+    make_pools(4, 0);
+    all_hit = 1;
+    non_alias = 1;
+    stream_line = line_pool[0] + 4096;
+    req_log_on = 0;
+    group_full = 1;
+    t0 = cyc;
+    while (st_loads + st_stores < ops) begin
+      while (gen_seq - disp_seq < 12 && (gen_seq < ops)) begin
+        int kinds = urand(0, 2);
+        for (int k = 0; k < 3; k++) begin
+          bit [1:0] size = 2'(urand(0, 3));
+          longint line = stream_line++;
+          bit [PA_W-1:0] a = PA_W'((line <<< 6) + urand(0, 64 / nbytes(size) - 1) * nbytes(size));
+          if (k == kinds) void'(push_store(a, size, urand64()));
+          else void'(push_load(a, size, 1'($urandom)));
+        end
+      end
+      if (cyc - t0 > 20 * ops) fail("throughput run did not finish");
+      tick();
+    end
+    wait_idle();
+    used = 100.0 * xfer_count / (3.0 * (xfer_last - xfer_first + 1));
+    $display("throughput: %0.1f%% of two-load, one-store slots over %0d ops (%0d transfers in %0d cycles)", used, ops,
+             xfer_count, xfer_last - xfer_first + 1);
+    if (used < 95.0) fail($sformatf("throughput %0.1f%% is below 95%%", used));
+  endtask
+
+  task automatic t_fwd_full();
+    int st;
+    int lds[$];
+    bit [63:0] v = urand64();
+    make_pools(4, 0);
+    all_present();
+    line_present[line_pool[1]] = 0;
+
+    // dword store, then every aligned load inside it, line present and line absent
+    for (int line = 0; line < 2; line++) begin
+      lds.delete();
+      commit_limit = gen_seq;
+      st = push_store(at(line, 16), SIZE_DOUBLE, v);
+      for (int size = 0; size < 4; size++)
+        for (int off = 0; off < 8; off += nbytes(2'(size))) begin
+          int s = push_load(at(line, 16 + off), 2'(size), 1'($urandom));
+          hold(s);
+          lds.push_back(s);
+        end
+      wait_sent(st);
+      tick(2);
+      foreach (lds[i]) let_addr(lds[i]);
+      foreach (lds[i]) wait_done(lds[i]);
+      commit_limit = NEVER;
+      wait_idle();
+      v = urand64();
+    end
+
+    // word store covering a byte load, misaligned half store covering a byte load
+    commit_limit = gen_seq;
+    st = push_store(at(2, 4), SIZE_WORD, urand64());
+    wait_sent(st);
+    lds.delete();
+    lds.push_back(push_load(at(2, 6), SIZE_BYTE, 1));
+    lds.push_back(push_load(at(2, 4), SIZE_HALF, 0));
+    st = push_store(at(3, 7), SIZE_HALF, urand64());
+    lds.push_back(push_load(at(3, 8), SIZE_BYTE, 1));
+    lds.push_back(push_load(at(3, 7), SIZE_HALF, 1));
+    foreach (lds[i]) hold(lds[i]);
+    wait_sent(st);
+    tick(2);
+    foreach (lds[i]) let_addr(lds[i]);
+    foreach (lds[i]) wait_done(lds[i]);
+    commit_limit = NEVER;
+    wait_idle();
+    if (st_fast_fwd < 2 * 15 + 4) fail($sformatf("only %0d loads were seen forwarding at 4 cycles", st_fast_fwd));
+  endtask
+
+  // a partly covering store holds the load until it drains
+  task automatic t_fwd_partial();
+    int st;
+    int ld;
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 3; round++) begin
+      commit_limit = gen_seq;
+      case (round)
+        0: st = push_store(at(0, 3), SIZE_BYTE, urand64());
+        1: st = push_store(at(0, 6), SIZE_WORD, urand64());
+        default: st = push_store(at(0, 12), SIZE_HALF, urand64());
+      endcase
+      ld = push_load(at(0, round == 2 ? 8 : 0), SIZE_DOUBLE, 0);
+      hold(ld);
+      wait_sent(st);
+      tick(2);
+      let_addr(ld);
+      lane_hold = 1;
+      tick(20);
+      if (prog[slot(ld)].done) fail("load finished while a partly overlapping store was still in the SQ");
+      commit_limit = NEVER;
+      tick(10);
+      if (prog[slot(ld)].done) fail("load finished while a partly overlapping store was in the store buffer");
+      lane_hold = 0;
+      wait_done(ld);
+      if (prog[slot(ld)].t_done <= prog[slot(st)].t_drain[prog[slot(st)].n_parts-1])
+        fail($sformatf("load written back in cycle %0d, the store drained in cycle %0d", prog[slot(ld)].t_done,
+                       prog[slot(st)].t_drain[prog[slot(st)].n_parts-1]));
+      wait_idle();
+    end
+  endtask
+
+  // a load that spans two stores waits for both
+  task automatic t_fwd_span();
+    int s0;
+    int s1;
+    int ld;
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 3; round++) begin
+      commit_limit = gen_seq;
+      case (round)
+        0: begin
+          s0 = push_store(at(1, 0), SIZE_HALF, urand64());
+          s1 = push_store(at(1, 2), SIZE_HALF, urand64());
+          ld = push_load(at(1, 0), SIZE_WORD, 1);
+        end
+        1: begin
+          s0 = push_store(at(1, 8), SIZE_WORD, urand64());
+          s1 = push_store(at(1, 12), SIZE_WORD, urand64());
+          ld = push_load(at(1, 8), SIZE_DOUBLE, 0);
+        end
+        default: begin
+          s0 = push_store(at(2, 6), SIZE_HALF, urand64());
+          s1 = push_store(at(2, 8), SIZE_HALF, urand64());
+          ld = push_load(at(2, 6), SIZE_WORD, 0);
+        end
+      endcase
+      hold(ld);
+      wait_sent(s1);
+      tick(2);
+      let_addr(ld);
+      tick(15);
+      if (prog[slot(ld)].done) fail("load spanning two stores finished before they committed");
+      commit_limit = NEVER;
+      wait_done(ld);
+      if (prog[slot(ld)].t_done <= prog[slot(s1)].t_drain[0])
+        fail("load spanning two stores written back before the younger store drained");
+      wait_idle();
+    end
+  endtask
+
+  // forward from the store buffer, including a drain in the load's own S1 and S0
+  task automatic t_fwd_sb();
+    int st;
+    int ld;
+    int t;
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 4; round++) begin
+      lane_hold = 1;
+      st = push_store(at(0, 8 * round), SIZE_DOUBLE, urand64());
+      ld = push_load(at(0, 8 * round + (round & 1) * 4), round < 2 ? SIZE_WORD : SIZE_DOUBLE, 1);
+      hold(ld);
+      wait_retired(st);
+      tick(3);
+      if (round < 2) begin
+        let_addr(ld);
+        wait_done(ld);
+        lane_hold = 0;
+      end else begin
+        // address transfer in cycle t, drain in t+1 (S1) or in t (S0)
+        let_addr(ld);
+        t = cyc;
+        if (round == 3) lane_hold = 0;
+        tick();
+        lane_hold = 0;
+        wait_done(ld);
+        if (prog[slot(ld)].t_addr != t)
+          fail($sformatf("setup: load address went in cycle %0d, not %0d", prog[slot(ld)].t_addr, t));
+        if (prog[slot(st)].t_drain[0] != t + (round == 2 ? 1 : 0))
+          fail($sformatf("setup: drain in cycle %0d, load address in cycle %0d", prog[slot(st)].t_drain[0], t));
+        if (prog[slot(ld)].t_done != t + 4)
+          fail($sformatf("load with a drain in its %s written back in cycle %0d, expected %0d",
+                         round == 2 ? "S1" : "S0", prog[slot(ld)].t_done, t + 4));
+      end
+      wait_idle();
+    end
+    if (st_fast_fwd < 2) fail("no load was seen forwarding from the store buffer");
+  endtask
+
+  task automatic t_lat_hit();
+    int ld;
+    make_pools(4, 0);
+    all_present();
+    ld = push_load(at(0, 8), SIZE_DOUBLE, 0);
+    hold(ld);
+    wait_disp(ld);
+    tick(3);
+    let_addr(ld);
+    wait_done(ld);
+    $display("latency: l1-hit %0d cycles", prog[slot(ld)].t_done - prog[slot(ld)].t_addr);
+    if (prog[slot(ld)].t_done - prog[slot(ld)].t_addr != 4) fail("L1D hit not written back in 4 cycles");
+  endtask
+
+  task automatic t_lat_forward();
+    int st;
+    int ld;
+    make_pools(4, 0);
+    all_present();
+    commit_limit = 0;
+    st = push_store(at(0, 8), SIZE_DOUBLE, urand64());
+    ld = push_load(at(0, 8), SIZE_DOUBLE, 0);
+    hold(ld);
+    wait_sent(st);
+    tick(3);
+    let_addr(ld);
+    wait_done(ld);
+    $display("latency: full-forward %0d cycles", prog[slot(ld)].t_done - prog[slot(ld)].t_addr);
+    if (prog[slot(ld)].t_done - prog[slot(ld)].t_addr != 4) fail("full forward not written back in 4 cycles");
+    commit_limit = NEVER;
+  endtask
+
+  function automatic int first_request(int s, int from);
+    foreach (req_log[i])
+      if (req_log[i].cyc >= from && req_log[i].addr == prog[slot(s)].addr && req_log[i].size == prog[slot(s)].size)
+        return req_log[i].cyc;
+    return -1;
+  endfunction
+
+  // one load linked to a store whose data comes later
+  task automatic t_lat_data_wake();
+    int st;
+    int ld;
+    int m;
+    int s1;
+    make_pools(4, 0);
+    all_present();
+    commit_limit = 0;
+    st = push_store(at(0, 8), SIZE_DOUBLE, urand64());
+    ld = push_load(at(0, 8), SIZE_DOUBLE, 0);
+    prog[slot(st)].data_hold = 1;
+    wait_sent(st);
+    wait_sent(ld);
+    tick(10);
+    if (prog[slot(ld)].done) fail("load finished before its store's data");
+    let_data(st);
+    m = cyc;
+    wait_done(ld);
+    if (prog[slot(st)].t_data != m) fail($sformatf("setup: data in cycle %0d, not %0d", prog[slot(st)].t_data, m));
+    s1 = first_request(ld, m);
+    $display("latency: store-data issue %0d cycles (data in M, S1 in M+%0d), writeback M+%0d", s1 - m, s1 - m,
+             prog[slot(ld)].t_done - m);
+    if (s1 - m != 2 || prog[slot(ld)].t_done - m != 5)
+      fail($sformatf("load woken by store data: S1 in M+%0d and writeback in M+%0d, expected M+2 and M+5", s1 - m,
+                     prog[slot(ld)].t_done - m));
+    commit_limit = NEVER;
+  endtask
+
+  // several loads linked to one store, two reissued a cycle, oldest first
+  task automatic t_lat_contended();
+    int st;
+    int lds[$];
+    int m;
+    int prev = 0;
+    string spread = "";
+    make_pools(4, 0);
+    all_present();
+    commit_limit = 0;
+    st = push_store(at(0, 16), SIZE_DOUBLE, urand64());
+    prog[slot(st)].data_hold = 1;
+    for (int i = 0; i < 8; i++) lds.push_back(push_load(at(0, 16 + i), SIZE_BYTE, 1'(i)));
+    wait_sent(st);
+    foreach (lds[i]) wait_sent(lds[i]);
+    tick(10);
+    let_data(st);
+    m = cyc;
+    foreach (lds[i]) wait_done(lds[i]);
+    foreach (lds[i]) begin
+      int s1 = first_request(lds[i], m);
+      int wb = prog[slot(lds[i])].t_done;
+      spread = {spread, $sformatf(" %0d/%0d", s1 - m, wb - m)};
+      if (s1 < 0) fail($sformatf("no reissue seen for load %0d", i));
+      if (wb != s1 + 3) fail($sformatf("load %0d: S1 in M+%0d, writeback in M+%0d", i, s1 - m, wb - m));
+      if (i < 2 && s1 != m + 2) fail($sformatf("load %0d of the two oldest reissued with S1 in M+%0d", i, s1 - m));
+      if (s1 < prev) fail($sformatf("load %0d reissued before an older load", i));
+      prev = s1;
+    end
+    for (int c = m; c < m + 20; c++) begin
+      int n = 0;
+      foreach (lds[i]) if (first_request(lds[i], m) == c) n++;
+      if (n > 2) fail($sformatf("%0d loads reissued in one cycle", n));
+    end
+    $display("latency: contended wake of %0d loads, S1/writeback cycles after the data:%s", lds.size(), spread);
+    commit_limit = NEVER;
+  endtask
+
+  // a store commits in the allocation cycle of a load, then its SQ entry is reused by a younger store
+  task automatic t_snapshot_commit();
+    make_pools(6, 0);
+    all_present();
+    for (int round = 0; round < 2; round++) begin
+      int s;
+      int ld;
+      int y;
+      int fillers[$];
+      bit [63:0] v1 = urand64();
+      int t0;
+      commit_limit = gen_seq;
+      s = push_store(at(0, 0), SIZE_DOUBLE, v1);
+      for (int i = 0; i < SQ_ENTRIES - 3; i++) void'(push_store(at(1 + i % 4, 8 * (i % 8)), SIZE_DOUBLE, urand64()));
+      ld = push_load(at(0, 0), SIZE_DOUBLE, 0);
+      hold(ld);
+      disp_limit = ld;
+      wait_done(ld - 1);
+      wait_done(s);
+      tick(2);
+      // commit s alone and allocate the load in one cycle
+      commit_limit = s + 1;
+      disp_limit = ld + 1;
+      tick();
+      if (prog[slot(s)].t_commit != prog[slot(ld)].t_disp)
+        fail($sformatf("setup: store committed in cycle %0d, load allocated in cycle %0d", prog[slot(s)].t_commit,
+                       prog[slot(ld)].t_disp));
+      commit_limit = ld;
+      wait_retired(ld - 1);
+      disp_limit = NEVER;
+      // walk the SQ tail round to the committed store's entry
+      while (1) begin
+        int f;
+        tick();
+        if (int'(dp_sq0_idx) == prog[slot(s)].idx) break;
+        f = push_store(at(1, 0), SIZE_DOUBLE, urand64());
+        fillers.push_back(f);
+        group_max = 1;
+        wait_disp(f);
+        group_max = 4;
+        if (fillers.size() > SQ_ENTRIES) fail("setup: SQ tail did not come round");
+      end
+      y = push_store(at(0, 0), SIZE_DOUBLE, urand64() ^ 64'h1);
+      if (round == 1) prog[slot(y)].data_hold = 1;
+      wait_disp(y);
+      if (prog[slot(y)].idx != prog[slot(s)].idx) fail("setup: younger store did not land in the old entry");
+      tick(4);
+      let_addr(ld);
+      wait_done(ld, 300);
+      let_data(y);
+      commit_limit = NEVER;
+      wait_idle();
+    end
+  endtask
+
+  // store data in the S1, S2 and S3 cycles of a load linked to it
+  task automatic t_wake_data(int stage);
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 4; round++) begin
+      int k = stage - 1;
+      int st;
+      int ld;
+      int n;
+      commit_limit = gen_seq;
+      st = push_store(at(round % 2, 8 * round), SIZE_DOUBLE, urand64());
+      ld = push_load(at(round % 2, 8 * round + (round & 2)), round < 2 ? SIZE_DOUBLE : SIZE_HALF, 1);
+      hold(ld);
+      prog[slot(st)].data_hold = 1;
+      wait_sent(st);
+      tick(3);
+      let_addr(ld);
+      n = cyc;
+      tick(1 + k);
+      let_data(st);
+      wait_done(ld, 100);
+      if (prog[slot(ld)].t_addr != n || prog[slot(st)].t_data != n + 1 + k)
+        fail($sformatf("setup: address in cycle %0d, data in cycle %0d, wanted %0d and %0d", prog[slot(ld)].t_addr,
+                       prog[slot(st)].t_data, n, n + 1 + k));
+      $display("wake: data in S%0d, load written back %0d cycles after the data", k + 1,
+               prog[slot(ld)].t_done - prog[slot(st)].t_data);
+      if (k == 0 && prog[slot(ld)].t_done != n + 4) fail("data in the load's S1 must forward in S2");
+      commit_limit = NEVER;
+      wait_idle();
+    end
+  endtask
+
+  // store data in S2: the load is ready from the next cycle, so S1 two cycles later
+  task automatic t_meet_data_s2();
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 4; round++) begin
+      int st;
+      int ld;
+      int n;
+      int m;
+      int s1;
+      commit_limit = gen_seq;
+      st = push_store(at(round % 2, 8 * round), SIZE_DOUBLE, urand64());
+      ld = push_load(at(round % 2, 8 * round), SIZE_DOUBLE, 1);
+      hold(ld);
+      prog[slot(st)].data_hold = 1;
+      wait_sent(st);
+      tick(3);
+      let_addr(ld);
+      n = cyc;
+      tick(2);
+      let_data(st);
+      m = cyc;
+      wait_done(ld, 100);
+      if (prog[slot(ld)].t_addr != n || prog[slot(st)].t_data != m)
+        fail("setup: address or data not in the planned cycle");
+      s1 = first_request(ld, m);
+      $display("meet: data in S2 (cycle N), reissue S1 in N+%0d, writeback in N+%0d", s1 - m,
+               prog[slot(ld)].t_done - m);
+      if (s1 != m + 3 || prog[slot(ld)].t_done != m + 6)
+        fail($sformatf("data in S2 in cycle N: reissue S1 in N+%0d and writeback in N+%0d, ready from N+1 gives N+3 and N+6",
+                       s1 - m, prog[slot(ld)].t_done - m));
+      commit_limit = NEVER;
+      wait_idle();
+    end
+  endtask
+
+  // one fill wakes more loads than the pipes take in a cycle
+  task automatic t_fill_wake_many();
+    int lds[$];
+    int f;
+    int prev = 0;
+    string spread = "";
+    make_pools(4, 0);
+    all_present();
+    fill_manual = 1;
+    for (int round = 0; round < 2; round++) begin
+      int line = 1 + round;
+      lds.delete();
+      prev = 0;
+      spread = "";
+      line_present[line_pool[line]] = 0;
+      for (int i = 0; i < 6; i++) lds.push_back(push_load(at(line, 8 * i), SIZE_DOUBLE, 0));
+      foreach (lds[i]) wait_sent(lds[i]);
+      tick(8);
+      if (mshr_of(line_pool[line]) < 0) fail("setup: no miss outstanding");
+      foreach (lds[i]) if (prog[slot(lds[i])].done) fail("setup: a load finished before the fill");
+      fill_requests.push_back(mshr_of(line_pool[line]));
+      f = cyc;
+      foreach (lds[i]) wait_done(lds[i], 100);
+      foreach (lds[i]) begin
+        int s1 = first_request(lds[i], f);
+        spread = {spread, $sformatf(" %0d", s1 - f)};
+        if (s1 < prev) fail($sformatf("load %0d reissued before an older load", i));
+        if (i < 2 && s1 > f + 3) fail($sformatf("load %0d of the two oldest reissued with S1 in F+%0d", i, s1 - f));
+        prev = s1;
+      end
+      $display("fill: %0d loads woken by one fill in cycle F, reissue S1 in F+:%s", lds.size(), spread);
+      wait_idle();
+    end
+    fill_manual = 0;
+  endtask
+
+  // fills in the S1, S2 and S3 cycles of a load waiting for a tag or for any MSHR
+  task automatic t_wake_fill(int stage);
+    make_pools(8, 0);
+    all_present();
+    fill_manual = 1;
+    for (int round = 0; round < 4; round++) begin
+      int k = stage - 1;
+      bit any = round >= 2;
+      int l0;
+      int l1;
+      int tag;
+      int n;
+      int t0;
+      int line_a = 1 + round;
+      int line_b = 5 + round % 3;
+      mshr_count = any ? 1 : 4;
+      line_present[line_pool[line_a]] = 0;
+      if (any) line_present[line_pool[line_b]] = 0;
+      l0 = push_load(at(line_a, 0), SIZE_DOUBLE, 0);
+      l1 = push_load(any ? at(line_b, 8) : at(line_a, 8), SIZE_DOUBLE, 0);
+      hold(l1);
+      wait_sent(l0);
+      tick(4);
+      tag = mshr_of(line_pool[line_a]);
+      if (tag < 0) fail("setup: first load left no miss outstanding");
+      let_addr(l1);
+      n = cyc;
+      tick(1 + k);
+      fill_requests.push_back(tag);
+      t0 = cyc;
+      if (any) begin
+        while (mshr_of(line_pool[line_b]) < 0) begin
+          if (cyc - t0 > 60) fail($sformatf("load waiting for any MSHR lost the fill in its S%0d", k + 1));
+          tick();
+        end
+        fill_requests.push_back(mshr_of(line_pool[line_b]));
+      end
+      wait_done(l1, 80);
+      wait_done(l0, 80);
+      if (prog[slot(l1)].t_addr != n) fail("setup: second load address not in the planned cycle");
+      $display("wake: fill of %s in S%0d, load written back %0d cycles after the fill", any ? "any tag" : "its tag",
+               k + 1, prog[slot(l1)].t_done - t0);
+      wait_idle();
+    end
+    fill_manual = 0;
+  endtask
+
+  // flushes anywhere, with a dispatch group offered in the next cycle
+  task automatic t_flush_dispatch();
+    int checked = 0;
+    bit ready_next;
+    make_pools(6, 0);
+    all_present();
+    pct_rob_gap = 20;
+    group_max = 4;
+    addr_delay_max = 4;
+    data_delay_max = 4;
+    for (int i = 0; i < 240; i++) begin
+      if (pct(50)) void'(push_store(at(urand(0, 5), 8 * urand(0, 7)), SIZE_DOUBLE, urand64()));
+      else void'(push_load(at(urand(0, 5), 8 * urand(0, 7)), 2'(urand(0, 3)) == 0 ? SIZE_BYTE : SIZE_DOUBLE, 1));
+    end
+    for (int n = 0; n < 30; n++) begin
+      int v;
+      int fc;
+      tick(urand(1, 12));
+      if (disp_seq <= ret_seq + 1) continue;
+      case (n % 3)
+        0: v = ret_seq;
+        1: v = disp_seq - 1;
+        default: v = urand(ret_seq, disp_seq - 1);
+      endcase
+      commit_limit = v;
+      flush_at = v;
+      tick();
+      while (flush_at >= 0) tick();
+      fc = last_flush_cyc;
+      ready_next = dp_ready;
+      commit_limit = NEVER;
+      tick(2);
+      if (ready_next) begin
+        checked++;
+        if (prog[slot(v)].t_disp != fc + 1)
+          fail($sformatf("op %0d flushed in cycle %0d was allocated again in cycle %0d, expected %0d", v, fc,
+                         prog[slot(v)].t_disp, fc + 1));
+      end
+    end
+    $display("flush: %0d of 30 flushes had dp_ready in the next cycle and were checked", checked);
+    if (checked < 10) fail("too few flushes were followed by a free dispatch cycle");
+  endtask
+
+  // two lanes: a pair in one cycle, lane 1 held while lane 0 goes, order kept
+  task automatic t_drain_lanes();
+    int n = SB_ENTRIES >= 12 ? 8 : 2;
+    int pair_cycles = 0;
+    make_pools(4, 0);
+    all_present();
+    for (int batch = 0; batch < 2; batch++) begin
+      int sts[$];
+      lane_hold = 1;
+      commit_limit = gen_seq;
+      for (int i = 0; i < n; i++) sts.push_back(push_store(at(i % 2, 8 * (i / 2)), SIZE_DOUBLE, urand64()));
+      foreach (sts[i]) wait_done(sts[i]);
+      // two stores a commit, so a four-entry buffer takes both before it is full
+      commit_limit = NEVER;
+      wait_retired(sts[n-1]);
+      tick(2);
+      if (drain_q.size() != n) fail("setup: stores left the store buffer while the lanes were held");
+      if (batch == 0) begin
+        lane1_hold = 1;
+        lane_hold = 0;
+        tick();
+        lane_hold = 1;
+        lane1_hold = 0;
+        tick(2);
+        if (st_lane1_held == 0) fail("lane 1 was not offered while lane 0 alone was ready");
+        if (drain_q.size() != n - 1) fail("lane 1 transferred while it was not ready");
+      end
+      lane_hold = 0;
+      wait_idle();
+      for (int i = 0; i + 1 < n; i++) begin
+        if (prog[slot(sts[i])].t_drain[0] == prog[slot(sts[i+1])].t_drain[0]) pair_cycles++;
+        if (prog[slot(sts[i])].t_drain[0] > prog[slot(sts[i+1])].t_drain[0]) fail("drain out of order");
+      end
+    end
+    if (pair_cycles == 0) fail("no two store buffer entries drained in one cycle");
+    $display("drain: %0d pairs, lane 1 held in %0d cycles", pair_cycles, st_lane1_held);
+  endtask
+
+  // SQ index the next SQ op gets, moved on with committed filler stores
+  task automatic walk_sq_tail(int target);
+    int t0 = cyc;
+    while (int'(dp_sq0_idx) != target) begin
+      int f = push_store(at(3, 8 * urand(0, 7)), SIZE_DOUBLE, urand64());
+      group_max = 1;
+      wait_disp(f);
+      group_max = 4;
+      tick();
+      if (cyc - t0 > 2000) fail("setup: SQ tail did not reach the planned index");
+    end
+  endtask
+
+  // a group holding a store and a younger load of the same address, next to an older store
+  task automatic t_group_tail();
+    int targets[2] = '{10 % SQ_ENTRIES, 0};
+    make_pools(4, 0);
+    all_present();
+    foreach (targets[r]) begin
+      int older;
+      int st;
+      int ld;
+      int k = targets[r];
+      walk_sq_tail((k + SQ_ENTRIES - 1) % SQ_ENTRIES);
+      wait_idle();
+      commit_limit = gen_seq;
+      older = push_store(at(0, 0), SIZE_DOUBLE, 64'h1);
+      wait_disp(older);
+      tick();
+      disp_limit = gen_seq;
+      st = push_store(at(0, 0), SIZE_DOUBLE, 64'h2);
+      ld = push_load(at(0, 0), SIZE_DOUBLE, 0);
+      group_max = 2;
+      group_full = 1;
+      disp_limit = NEVER;
+      wait_disp(ld);
+      group_max = 4;
+      group_full = 0;
+      if (prog[slot(st)].t_disp != prog[slot(ld)].t_disp) fail("setup: store and load not in one group");
+      if (prog[slot(st)].idx != k || prog[slot(older)].idx != (k + SQ_ENTRIES - 1) % SQ_ENTRIES)
+        fail($sformatf("setup: stores in SQ %0d and %0d", prog[slot(older)].idx, prog[slot(st)].idx));
+      wait_done(ld);
+      commit_limit = NEVER;
+      wait_idle();
+    end
+  endtask
+
+  // a linked load queued behind older woken loads while its store commits and the entry is reused
+  task automatic t_linked_reuse();
+    int s;
+    int others[$];
+    int ld;
+    int ys[$];
+    int nold = LQ_ENTRIES - 4 < 24 ? LQ_ENTRIES - 4 : 24;
+    int m;
+    int t;
+    make_pools(6, 0);
+    all_present();
+    s = push_store(at(0, 0), SIZE_DOUBLE, urand64());
+    prog[slot(s)].data_hold = 1;
+    for (int i = 0; i < SQ_ENTRIES - 3; i++) void'(push_store(at(1 + i % 4, 8 * (i % 8)), SIZE_DOUBLE, urand64()));
+    for (int i = 0; i < nold; i++) others.push_back(push_load(at(0, i % 8), SIZE_BYTE, 0));
+    ld = push_load(at(0, 0), SIZE_DOUBLE, 0);
+    for (int i = 0; i < 3; i++) begin
+      int y = push_store(at(i == 2 ? 0 : 5, 8 * i), SIZE_DOUBLE, urand64());
+      prog[slot(y)].data_hold = 1;
+      ys.push_back(y);
+    end
+    wait_sent(ld);
+    foreach (others[i]) wait_sent(others[i]);
+    wait_disp(ys[0]);
+    tick(10);
+    if (prog[slot(ld)].done) fail("setup: load finished before its store's data");
+    let_data(s);
+    m = cyc;
+    wait_done(ld, 400);
+    t = first_request(ld, m);
+    $display("reuse: data in M, store committed M+%0d, entry given to a younger store M+%0d, load S1 M+%0d",
+             prog[slot(s)].t_commit - m, prog[slot(ys[2])].t_disp - m, t - m);
+    if (prog[slot(ys[2])].idx != prog[slot(s)].idx) fail("setup: younger store did not reuse the entry");
+    if (t <= prog[slot(ys[2])].t_disp) fail("setup: load reissued before the entry was reused");
+    foreach (ys[i]) let_data(ys[i]);
+  endtask
+
+  // ROB positions wrap at 512 and flip bit 8 at 256 inside groups, compares and flushes
+  task automatic t_rob_wrap();
+    int wraps[2] = '{512, 256};
+    make_pools(4, 0);
+    all_present();
+    foreach (wraps[w]) begin
+      int a;
+      int b;
+      int c;
+      int d;
+      int e;
+      int f;
+      wait_idle();
+      next_pos = (wraps[w] - 3) & 511;
+      commit_limit = gen_seq;
+      group_full = 1;
+      a = push_store(at(0, 0), SIZE_DOUBLE, urand64());
+      b = push_load(at(1, 0), SIZE_DOUBLE, 0);
+      c = push_store(at(1, 0), SIZE_DOUBLE, urand64());
+      d = push_load(at(0, 0), SIZE_DOUBLE, 0);
+      e = push_store(at(0, 0), SIZE_DOUBLE, urand64());
+      f = push_load(at(0, 0), SIZE_DOUBLE, 1);
+      hold(b);
+      hold(d);
+      hold(f);
+      wait_sent(a);
+      wait_sent(c);
+      wait_sent(e);
+      group_full = 0;
+      if (prog[slot(a)].t_disp != prog[slot(d)].t_disp) fail("setup: wrap group split");
+      tick(3);
+      let_addr(b);
+      let_addr(d);
+      let_addr(f);
+      wait_done(b);
+      wait_done(d);
+      wait_done(f);
+      flush_at = d;
+      tick();
+      while (flush_at >= 0) tick();
+      tick(2);
+      wait_done(f);
+      flush_at = b;
+      tick();
+      while (flush_at >= 0) tick();
+      commit_limit = NEVER;
+      wait_idle();
+    end
+    noisy();
+    pct_present = 100;
+    make_pools(4, 0);
+    all_present();
+    next_pos = 500;
+    pml_flush = 10;
+    run_random(1500);
+  endtask
+
+  // reset in the middle of traffic, with accesses offered in the first cycle after it
+  task automatic t_reset_traffic();
+    for (int r = 0; r < 3; r++) begin
+      int t0;
+      bit [31:0] data;
+      noisy();
+      make_pools(8, 1);
+      presence_random();
+      pml_flush = 5;
+      pml_coh = 10;
+      gen_random = 1;
+      gen_target = st_loads + st_stores + 100000;
+      tick(urand(300, 1500));
+      @(posedge clk);
+      #(urand(0, 1) ? urand(1, 4) : urand(6, 9)) rst_n = 1'b0;
+      ctrl_value = 0;
+      ctrl_write_cyc = -1;
+      repeat (urand(1, 4)) @(posedge clk);
+      #1;
+      gen_random = 1;
+      coh_force = 1;
+      pct_dispatch_idle = 0;
+      reg_req_valid = 1'b1;
+      reg_req_write = 1'b0;
+      reg_req_addr = REG_BUILD;
+      rst_n = 1'b1;
+      @(posedge clk);
+      #1;
+      reset_first_cycle = cyc;
+      loads_at_reset = st_loads;
+      stores_at_reset = st_stores;
+      tick();
+      reg_req_valid = 1'b0;
+      if (!(prog[slot(0)].disp && prog[slot(0)].t_disp == reset_first_cycle))
+        fail($sformatf("dispatch offered in the first cycle after reset (%0d) not taken then", reset_first_cycle));
+      if (u_coh.sent_cycle != reset_first_cycle) fail("coherence request in the first cycle after reset not taken");
+      if (!reg_rsp_valid) fail("register read in the first cycle after reset not taken");
+      reg_write(REG_CTRL, (1 << CTRL_CONSERVATIVE_BIT) | (1 << CTRL_COALESCE_DISABLE_BIT));
+      run_random(1500);
+      end_checks();
+    end
+  endtask
+
+  task automatic t_regs();
+    bit [31:0] build;
+    bit [31:0] v;
+    int st;
+    int lds[$];
+    build = (LQ_ENTRIES << BUILD_LQ_LSB) | (SQ_ENTRIES << BUILD_SQ_LSB) | (SB_ENTRIES << BUILD_SB_LSB) |
+        (MDP_EN << BUILD_MDP_EN_BIT) | (SB_COALESCE << BUILD_COALESCE_BIT) | (BUILD_VERSION << BUILD_VERSION_LSB);
+    reg_expect(REG_CTRL, 0, "CTRL reset");
+    reg_expect(REG_MDP_CLEAR, MDP_CLEAR_RESET, "MDP_CLEAR reset");
+    reg_expect(REG_BUILD, build, "BUILD");
+    for (int a = REG_CNT_LOADS; a <= REG_CNT_PRED_WAIT; a += 4) reg_expect(8'(a), 0, "counter reset");
+    reg_expect(8'h0c, 0, "unmapped offset");
+    reg_expect(8'h3c, 0, "unmapped offset");
+    reg_expect(8'hfc, 0, "unmapped offset");
+
+    // writes
+    reg_write(REG_CTRL, 32'h7);
+    reg_expect(REG_CTRL, 32'h7, "CTRL write");
+    reg_write(REG_CTRL, 32'h2);
+    reg_expect(REG_CTRL, 32'h2, "CTRL write");
+    v = $urandom;
+    reg_write(REG_MDP_CLEAR, v);
+    reg_expect(REG_MDP_CLEAR, v, "MDP_CLEAR write");
+    reg_write(REG_MDP_CLEAR, MDP_CLEAR_RESET);
+    reg_write(REG_BUILD, ~build);
+    reg_expect(REG_BUILD, build, "BUILD after a write");
+    reg_write(8'h0c, 32'hffff_ffff);
+    reg_expect(8'h0c, 0, "unmapped offset after a write");
+    for (int a = REG_CNT_LOADS; a <= REG_CNT_PRED_WAIT; a += 4) begin
+      v = $urandom;
+      reg_write(8'(a), v);
+      reg_expect(8'(a), v, "counter write");
+      reg_write(8'(a), 0);
+    end
+    reg_write(REG_CTRL, (1 << CTRL_CONSERVATIVE_BIT) | (1 << CTRL_COALESCE_DISABLE_BIT));
+
+    // counters follow commits and forwards
+    make_pools(8, 0);
+    all_present();
+    commit_limit = 0;
+    st = push_store(at(0, 0), SIZE_DOUBLE, urand64());
+    for (int i = 0; i < 5; i++) begin
+      int s = push_load(at(0, i), SIZE_BYTE, 0);
+      hold(s);
+      lds.push_back(s);
+    end
+    wait_sent(st);
+    tick(2);
+    foreach (lds[i]) let_addr(lds[i]);
+    foreach (lds[i]) wait_done(lds[i]);
+    commit_limit = NEVER;
+    wait_idle();
+    tick(2);
+    reg_expect(REG_CNT_LOADS, 5, "LOADS after five loads");
+    reg_expect(REG_CNT_STORES, 1, "STORES after one store");
+    reg_expect(REG_CNT_FORWARDS, 5, "FORWARDS after five forwarded loads");
+
+    // counters wrap
+    reg_write(REG_CNT_LOADS, 32'hffff_ffff);
+    lds.delete();
+    for (int i = 0; i < 2; i++) lds.push_back(push_load(at(1, 8 * i), SIZE_DOUBLE, 0));
+    wait_idle();
+    tick(2);
+    reg_expect(REG_CNT_LOADS, 1, "LOADS wrap");
+
+    // one replay of each kind
+    begin
+      int s;
+      int l;
+      reg_write(REG_CNT_REPLAY_MISS, 0);
+      line_present[line_pool[2]] = 0;
+      void'(push_load(at(2, 0), SIZE_DOUBLE, 0));
+      wait_idle();
+      tick(2);
+      reg_expect(REG_CNT_REPLAY_MISS, 1, "REPLAY_MISS after one miss");
+
+      s = push_store(at(3, 0), SIZE_DOUBLE, urand64());
+      prog[slot(s)].addr_hold = 1;
+      l = push_load(at(4, 0), SIZE_DOUBLE, 0);
+      wait_sent(l);
+      tick(10);
+      let_addr(s);
+      wait_idle();
+      tick(2);
+      reg_expect(REG_CNT_REPLAY_ADDR, 1, "REPLAY_ADDR after one load waiting for an address");
+
+      s = push_store(at(3, 8), SIZE_DOUBLE, urand64());
+      prog[slot(s)].data_hold = 1;
+      l = push_load(at(3, 8), SIZE_DOUBLE, 0);
+      wait_sent(l);
+      tick(10);
+      let_data(s);
+      wait_idle();
+      tick(2);
+      reg_expect(REG_CNT_REPLAY_DATA, 1, "REPLAY_DATA after one load waiting for data");
+
+      l = push_load(at(4, 8), SIZE_DOUBLE, 0);
+      prog[slot(l)].port = 0;
+      hold(l);
+      wait_disp(l);
+      tick();
+      let_addr(l);
+      tick();
+      conflict_force[0] = 1;
+      wait_idle();
+      tick(2);
+      reg_expect(REG_CNT_REPLAY_BANK, 1, "REPLAY_BANK after one refused request");
+
+      s = push_store(at(5, 3), SIZE_BYTE, urand64());
+      l = push_load(at(5, 0), SIZE_DOUBLE, 0);
+      wait_idle();
+      tick(2);
+      reg_read(REG_CNT_REPLAY_OVERLAP, v);
+      if (v < 1 || v > 2) fail($sformatf("REPLAY_OVERLAP reads %0d after one partly covered load", v));
+      reg_expect(REG_CNT_FLUSH_STORE_LOAD, 0, "FLUSH_STORE_LOAD");
+      reg_expect(REG_CNT_FLUSH_ORDER, 0, "FLUSH_ORDER");
+    end
+  endtask
+
+  // line-crossing accesses complete with a misaligned exception and touch no memory
+  task automatic t_line_crossing();
+    int lds[$];
+    int n = 0;
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 3; round++) begin
+      void'(push_load(at(0, 8), SIZE_DOUBLE, 0));
+      lds.push_back(push_load(at(0, 62), SIZE_WORD, 1));
+      void'(push_store(at(1, 8), SIZE_WORD, urand64()));
+      lds.push_back(push_load(at(0, 63), SIZE_HALF, 1));
+      void'(push_store(at(2, 60), SIZE_DOUBLE, urand64()));
+      lds.push_back(push_load(at(1, 57), SIZE_DOUBLE, 0));
+      void'(push_store(at(2, 57), SIZE_DOUBLE, urand64()));
+      void'(push_store(at(3, 63), SIZE_HALF, urand64()));
+      void'(push_load(at(0, 5), SIZE_WORD, 1));
+      void'(push_store(at(3, 6), SIZE_WORD, urand64()));
+      void'(push_load(at(3, 4), SIZE_DOUBLE, 0));
+      void'(push_load(at(3, 7), SIZE_HALF, 1));
+      n += 6;
+      wait_idle();
+      addr_delay_max = 5;
+      data_delay_max = 5;
+    end
+    if (st_exc != n) fail($sformatf("%0d exceptions taken, %0d expected", st_exc, n));
+    foreach (req_log[i])
+      if (req_log[i].addr[5:0] + nbytes(req_log[i].size) > 64)
+        fail($sformatf("L1D request for line-crossing address %h size %0d", req_log[i].addr, nbytes(req_log[i].size)));
+  endtask
+
+  // address generation faults and L1D errors
+  task automatic t_exceptions();
+    int n = 0;
+    make_pools(4, 2);
+    all_present();
+    line_present[err_pool[1]] = 0;
+    for (int round = 0; round < 3; round++) begin
+      int s;
+      s = push_load(at(0, 0), SIZE_DOUBLE, 0);
+      prog[slot(s)].fault = 1;
+      prog[slot(s)].cause = CAUSE_LOAD_PAGE;
+      void'(push_load(at(0, 8), SIZE_DOUBLE, 0));
+      s = push_store(at(1, 0), SIZE_DOUBLE, urand64());
+      prog[slot(s)].fault = 1;
+      prog[slot(s)].cause = CAUSE_STORE_ACCESS;
+      void'(push_store(at(1, 8), SIZE_WORD, urand64()));
+      s = push_load(at(2, 16), SIZE_HALF, 1);
+      prog[slot(s)].fault = 1;
+      prog[slot(s)].cause = 5'(urand(0, 31));
+      s = push_store(at(2, 16), SIZE_HALF, urand64());
+      prog[slot(s)].fault = 1;
+      prog[slot(s)].cause = CAUSE_STORE_PAGE;
+      void'(push_load(at(2, 16), SIZE_HALF, 1));
+      void'(push_load(PA_W'((err_pool[0] <<< 6) + 16), SIZE_WORD, 0));
+      void'(push_load(PA_W'((err_pool[1] <<< 6) + 8), SIZE_DOUBLE, 1));
+      void'(push_load(at(0, 5), SIZE_WORD, 1));
+      n += 6;
+      wait_idle();
+      addr_delay_max = 5;
+      data_delay_max = 5;
+    end
+    if (st_exc != n) fail($sformatf("%0d exceptions taken, %0d expected", st_exc, n));
+  endtask
+
+  task automatic run_test();
+    bit counts = test_name != "regs";
+    if (counts) start();
+    else begin
+      quiet();
+      do_reset();
+    end
+    case (test_name)
+      "smoke": t_smoke();
+      "rand_basic": t_rand(0);
+      "rand_mixed": t_rand(1);
+      "rand_flush": t_rand(2);
+      "rand_misaligned": t_rand(3);
+      "rand_inline": t_rand(4);
+      "rand_nonalias": t_rand_nonalias();
+      "throughput": t_throughput();
+      "fwd_full": t_fwd_full();
+      "fwd_partial": t_fwd_partial();
+      "fwd_span": t_fwd_span();
+      "fwd_store_buffer": t_fwd_sb();
+      "latency_hit": t_lat_hit();
+      "latency_forward": t_lat_forward();
+      "latency_data_wake": t_lat_data_wake();
+      "latency_contended": t_lat_contended();
+      "review_commit_snapshot": t_snapshot_commit();
+      "review_wake_data_s1": t_wake_data(1);
+      "review_wake_data_s2": t_wake_data(2);
+      "review_wake_data_s3": t_wake_data(3);
+      "review_wake_fill_s1": t_wake_fill(1);
+      "review_wake_fill_s2": t_wake_fill(2);
+      "review_wake_fill_s3": t_wake_fill(3);
+      "review_link_reuse": t_linked_reuse();
+      "review_group_split": t_group_tail();
+      "meet_data_in_s2": t_meet_data_s2();
+      "fill_wake_many": t_fill_wake_many();
+      "flush_then_dispatch": t_flush_dispatch();
+      "drain_two_lanes": t_drain_lanes();
+      "rob_wrap": t_rob_wrap();
+      "reset_traffic": t_reset_traffic();
+      "regs": t_regs();
+      "line_crossing_exception": t_line_crossing();
+      "exceptions": t_exceptions();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    end_checks(counts, 1);
+    print_stats();
+  endtask
