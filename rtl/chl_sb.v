@@ -14,6 +14,8 @@ module chl_sb (
     sq_head0_end,
     sq_head0_split,
     sq_head0_data,
+    sq_head0_line2,
+    sq_head0_end2,
     sq_head1_op,
     sq_head1_rob,
     sq_head1_line,
@@ -21,6 +23,8 @@ module chl_sb (
     sq_head1_end,
     sq_head1_split,
     sq_head1_data,
+    sq_head1_line2,
+    sq_head1_end2,
     l1st0_valid,
     l1st0_ready,
     l1st0_addr,
@@ -94,6 +98,8 @@ module chl_sb (
   input [LINE_OFF_W-1:0] sq_head0_end;
   input sq_head0_split;
   input [DATA_W-1:0] sq_head0_data;
+  input [LINE_W-1:0] sq_head0_line2;
+  input [LINE_OFF_W-1:0] sq_head0_end2;
 
   // head entry 1
   input [OP_W-1:0] sq_head1_op;
@@ -103,6 +109,8 @@ module chl_sb (
   input [LINE_OFF_W-1:0] sq_head1_end;
   input sq_head1_split;
   input [DATA_W-1:0] sq_head1_data;
+  input [LINE_W-1:0] sq_head1_line2;
+  input [LINE_OFF_W-1:0] sq_head1_end2;
 
   // store lane 0
   output l1st0_valid;
@@ -236,16 +244,38 @@ module chl_sb (
   assign sb_cm_fire = cm_valid & cm_ready;
   assign sb_empty   = ~|sb_valid;
 
+  // inputs not used yet
+  wire sb_unused_inputs = ^{
+    cm_ld_cnt,
+    rob_head,
+    sq_head0_op[OP_W-1:OP_KIND_LSB+KIND_W],
+    sq_head0_rob,
+    sq_head1_op[OP_W-1:OP_KIND_LSB+KIND_W],
+    sq_head1_rob,
+    l1at_req_ready,
+    l1at_rsp_valid,
+    l1at_rsp_data,
+    l1at_rsp_err,
+    l1at_rsp_sc_fail,
+    reg_coalesce_disable
+  };
+
   // retiring stores
   wire [KIND_W-1:0] head0_kind = sq_head0_op[OP_KIND_LSB+:KIND_W];
   wire [KIND_W-1:0] head1_kind = sq_head1_op[OP_KIND_LSB+:KIND_W];
   wire store0 = sb_cm_fire & (cm_sq_cnt != 2'd0) & (head0_kind == KIND_STORE);
   wire store1 = sb_cm_fire & (cm_sq_cnt == 2'd2) & (head1_kind == KIND_STORE);
 
+  // the last byte of a split store is in line2, and its doubleword follows the line's last one
+  wire [LINE_W-1:0] store0_last_line = sq_head0_split ? sq_head0_line2 : sq_head0_line;
+  wire [LINE_W-1:0] store1_last_line = sq_head1_split ? sq_head1_line2 : sq_head1_line;
+  wire [LINE_OFF_W-1:0] store0_last = sq_head0_split ? sq_head0_end2 : sq_head0_end;
+  wire [LINE_OFF_W-1:0] store1_last = sq_head1_split ? sq_head1_end2 : sq_head1_end;
+
   wire [DW_IN_LINE_W-1:0] store0_first_dw = sq_head0_start[LINE_OFF_W-1:DW_OFF_W];
-  wire [DW_IN_LINE_W-1:0] store0_last_dw = sq_head0_end[LINE_OFF_W-1:DW_OFF_W];
+  wire [DW_IN_LINE_W-1:0] store0_last_dw = store0_last[LINE_OFF_W-1:DW_OFF_W];
   wire [DW_IN_LINE_W-1:0] store1_first_dw = sq_head1_start[LINE_OFF_W-1:DW_OFF_W];
-  wire [DW_IN_LINE_W-1:0] store1_last_dw = sq_head1_end[LINE_OFF_W-1:DW_OFF_W];
+  wire [DW_IN_LINE_W-1:0] store1_last_dw = store1_last[LINE_OFF_W-1:DW_OFF_W];
   wire [DW_OFF_W-1:0] store0_offset = sq_head0_start[DW_OFF_W-1:0];
   wire [DW_OFF_W-1:0] store1_offset = sq_head1_start[DW_OFF_W-1:0];
   wire store0_cross = store0 & (store0_first_dw != store0_last_dw);
@@ -257,9 +287,9 @@ module chl_sb (
 
   // byte masks
   wire [DW_BYTES-1:0] store0_from = bytes_from(store0_offset);
-  wire [DW_BYTES-1:0] store0_through = bytes_through(sq_head0_end[DW_OFF_W-1:0]);
+  wire [DW_BYTES-1:0] store0_through = bytes_through(store0_last[DW_OFF_W-1:0]);
   wire [DW_BYTES-1:0] store1_from = bytes_from(store1_offset);
-  wire [DW_BYTES-1:0] store1_through = bytes_through(sq_head1_end[DW_OFF_W-1:0]);
+  wire [DW_BYTES-1:0] store1_through = bytes_through(store1_last[DW_OFF_W-1:0]);
 
   // doubleword images
   wire [ENTRY_W-1:0] image_a = {
@@ -269,7 +299,7 @@ module chl_sb (
     store0_from & (store0_cross ? {DW_BYTES{1'b1}} : store0_through)
   };
   wire [ENTRY_W-1:0] image_b = {
-    sq_head0_line, store0_last_dw, sq_head0_data >> {store0_rest, 3'b000}, store0_through
+    store0_last_line, store0_last_dw, sq_head0_data >> {store0_rest, 3'b000}, store0_through
   };
   wire [ENTRY_W-1:0] image_c = {
     sq_head1_line,
@@ -278,7 +308,7 @@ module chl_sb (
     store1_from & (store1_cross ? {DW_BYTES{1'b1}} : store1_through)
   };
   wire [ENTRY_W-1:0] image_d = {
-    sq_head1_line, store1_last_dw, sq_head1_data >> {store1_rest, 3'b000}, store1_through
+    store1_last_line, store1_last_dw, sq_head1_data >> {store1_rest, 3'b000}, store1_through
   };
 
   // pack into consecutive slots from the tail

@@ -62,6 +62,15 @@ module chl_sq (
     sq_lp1_s2_split,
     sq_lp1_s2_data,
     sq_lp1_s2_data_ready,
+    sq_a1_valid,
+    sq_a1_idx,
+    sq_a1_rob,
+    sq_a1_line,
+    sq_a1_start,
+    sq_a1_end,
+    sq_a1_split,
+    sq_a1_line2,
+    sq_a1_end2,
     sq_addr_ready,
     sq_data_ready,
     sq_head0_op,
@@ -71,6 +80,8 @@ module chl_sq (
     sq_head0_end,
     sq_head0_split,
     sq_head0_data,
+    sq_head0_line2,
+    sq_head0_end2,
     sq_head1_op,
     sq_head1_rob,
     sq_head1_line,
@@ -78,6 +89,8 @@ module chl_sq (
     sq_head1_end,
     sq_head1_split,
     sq_head1_data,
+    sq_head1_line2,
+    sq_head1_end2,
     cpl0_valid,
     cpl0_rob,
     cpl0_exc,
@@ -170,6 +183,17 @@ module chl_sq (
   output [DATA_W-1:0] sq_lp1_s2_data;
   output sq_lp1_s2_data_ready;
 
+  // store address pipe a1
+  output sq_a1_valid;
+  output [SQ_IDX_W-1:0] sq_a1_idx;
+  output [ROB_POS_W-1:0] sq_a1_rob;
+  output [LINE_W-1:0] sq_a1_line;
+  output [LINE_OFF_W-1:0] sq_a1_start;
+  output [LINE_OFF_W-1:0] sq_a1_end;
+  output sq_a1_split;
+  output [LINE_W-1:0] sq_a1_line2;
+  output [LINE_OFF_W-1:0] sq_a1_end2;
+
   // entry state
   output [SQ_ENTRIES-1:0] sq_addr_ready;
   output [SQ_ENTRIES-1:0] sq_data_ready;
@@ -182,6 +206,8 @@ module chl_sq (
   output [LINE_OFF_W-1:0] sq_head0_end;
   output sq_head0_split;
   output [DATA_W-1:0] sq_head0_data;
+  output [LINE_W-1:0] sq_head0_line2;
+  output [LINE_OFF_W-1:0] sq_head0_end2;
 
   // head entry 1
   output [OP_W-1:0] sq_head1_op;
@@ -191,6 +217,8 @@ module chl_sq (
   output [LINE_OFF_W-1:0] sq_head1_end;
   output sq_head1_split;
   output [DATA_W-1:0] sq_head1_data;
+  output [LINE_W-1:0] sq_head1_line2;
+  output [LINE_OFF_W-1:0] sq_head1_end2;
 
   // completion 0
   output cpl0_valid;
@@ -212,6 +240,9 @@ module chl_sq (
   localparam [SQ_IDX_W-1:0] INDEX_ONE = 1;
   localparam [SQ_IDX_W-1:0] LAST_INDEX = SQ_ENTRIES[SQ_IDX_W-1:0] - INDEX_ONE;
   localparam [LINE_OFF_W:0] OFFSET_ONE = 1;
+  localparam PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
+  localparam [PAGE_LINE_W-1:0] PAGE_LINE_ONE = 1;
+  localparam [LINE_OFF_W-1:0] LINE_LAST_BYTE = {LINE_OFF_W{1'b1}};
 
   // a range that overlaps no load
   localparam [LINE_OFF_W-1:0] EMPTY_START = {LINE_OFF_W{1'b1}};
@@ -233,6 +264,8 @@ module chl_sq (
   reg [SQ_ENTRIES*LINE_OFF_W-1:0] sq_start;
   reg [SQ_ENTRIES*LINE_OFF_W-1:0] sq_end;
   reg [SQ_ENTRIES-1:0] sq_split;
+  reg [SQ_ENTRIES*LINE_W-1:0] sq_line2;
+  reg [SQ_ENTRIES*LINE_OFF_W-1:0] sq_end2;
   reg [SQ_ENTRIES*DATA_W-1:0] sq_data;
   reg [SQ_ENTRIES*CAUSE_W-1:0] sq_cause;
 
@@ -250,10 +283,20 @@ module chl_sq (
   reg cpl1_exc;
   reg [CAUSE_W-1:0] cpl1_cause;
 
+  reg sq_a1_valid;
+  reg [SQ_IDX_W-1:0] sq_a1_idx;
+  reg [ROB_POS_W-1:0] sq_a1_rob;
+  reg [LINE_W-1:0] sq_a1_line;
+  reg [LINE_OFF_W-1:0] sq_a1_start;
+  reg [LINE_OFF_W-1:0] sq_a1_end;
+  reg sq_a1_split;
+  reg [LINE_W-1:0] sq_a1_line2;
+  reg [LINE_OFF_W-1:0] sq_a1_end2;
+
   integer entry;
 
-  // unused for now: the pc index (predictor), the second page (split stores), the head wrap bit
-  wire sq_unused_inputs = ^{alloc_sq_pcidx0, alloc_sq_pcidx1, sa_ppn2, alloc_sq_head[SQ_IDX_W]};
+  // unused for now: the pc index (predictor), the head wrap bit
+  wire sq_unused_inputs = ^{alloc_sq_pcidx0, alloc_sq_pcidx1, alloc_sq_head[SQ_IDX_W]};
 
   // port readies
   always @(posedge clk or negedge rst_n) begin
@@ -292,19 +335,60 @@ module chl_sq (
       (sq_alloc1_we & {SQ_ENTRIES{alloc_fence1}});
 
   // store address
+  wire [KIND_W-1:0] sa_kind = sq_op[sa_idx*OP_W+OP_KIND_LSB+:KIND_W];
   wire [SIZE_W-1:0] sa_size = sq_op[sa_idx*OP_W+OP_SIZE_LSB+:SIZE_W];
   wire [LINE_OFF_W:0] sa_span = (OFFSET_ONE << sa_size) - OFFSET_ONE;
   wire [LINE_OFF_W:0] sa_last = {1'b0, sa_addr[LINE_OFF_W-1:0]} + sa_span;
   wire sa_cross = sa_last[LINE_OFF_W];
-  wire sa_exc = sa_fault | sa_cross;
-  wire [CAUSE_W-1:0] sa_exc_cause = sa_fault ? sa_cause : CAUSE_STORE_MISALIGNED;
+
+  // atomics must be naturally aligned
+  wire sa_lr = sa_kind == KIND_LR;
+  wire sa_atomic = sa_lr | (sa_kind == KIND_SC) | (sa_kind == KIND_AMO);
+  wire sa_misaligned = sa_atomic & |(sa_addr[LINE_OFF_W-1:0] & sa_span[LINE_OFF_W-1:0]);
+  wire sa_exc = sa_fault | sa_misaligned;
+  wire [CAUSE_W-1:0] sa_misaligned_cause = sa_lr ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
+  wire [CAUSE_W-1:0] sa_exc_cause = sa_fault ? sa_cause : sa_misaligned_cause;
+
+  // a split store keeps [start, 63] of its line and [0, end2] of line2
+  wire sa_split = sa_cross & ~sa_exc;
+  wire [LINE_W-1:0] sa_line = sa_addr[PA_W-1:LINE_OFF_W];
+  wire sa_page_cross = &sa_line[PAGE_LINE_W-1:0];
+  wire [LINE_W-1:0] sa_line_next = {
+    sa_line[LINE_W-1:PAGE_LINE_W], sa_line[PAGE_LINE_W-1:0] + PAGE_LINE_ONE
+  };
+  wire [LINE_W-1:0] sa_line2 = sa_page_cross ? {sa_ppn2, {PAGE_LINE_W{1'b0}}} : sa_line_next;
+  wire [LINE_OFF_W-1:0] sa_end2 = sa_last[LINE_OFF_W-1:0];
   wire [LINE_OFF_W-1:0] sa_start = sa_exc ? EMPTY_START : sa_addr[LINE_OFF_W-1:0];
-  wire [LINE_OFF_W-1:0] sa_end = sa_exc ? EMPTY_END : sa_last[LINE_OFF_W-1:0];
+  wire [LINE_OFF_W-1:0] sa_end = sa_exc ? EMPTY_END :
+      (sa_cross ? LINE_LAST_BYTE : sa_last[LINE_OFF_W-1:0]);
 
   // a transfer to an entry killed in the same cycle is dropped
   wire [SQ_ENTRIES-1:0] sq_live = sq_valid & ~sq_kill;
   wire [SQ_ENTRIES-1:0] sq_sa_we = {SQ_ENTRIES{sa_fire}} & (ENTRY_ZERO << sa_idx) & sq_live;
   wire [SQ_ENTRIES-1:0] sq_sd_we = {SQ_ENTRIES{sq_sd_fire}} & (ENTRY_ZERO << sd_idx) & sq_live;
+  wire sa_accept = sa_fire & sq_live[sa_idx];
+
+  // store address pipe a1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_a1_valid <= 1'b0;
+    end else begin
+      sq_a1_valid <= sa_accept & ~sa_exc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sa_fire) begin
+      sq_a1_idx   <= sa_idx;
+      sq_a1_rob   <= sq_rob[sa_idx*ROB_POS_W+:ROB_POS_W];
+      sq_a1_line  <= sa_line;
+      sq_a1_start <= sa_start;
+      sq_a1_end   <= sa_end;
+      sq_a1_split <= sa_split;
+      sq_a1_line2 <= sa_line2;
+      sq_a1_end2  <= sa_end2;
+    end
+  end
 
   // completion pick
   wire cpl_first_valid;
@@ -370,10 +454,12 @@ module chl_sq (
         sq_rob[entry*ROB_POS_W+:ROB_POS_W] <= alloc_sq_rob1;
       end
       if (sq_sa_we[entry]) begin
-        sq_line[entry*LINE_W+:LINE_W] <= sa_addr[PA_W-1:LINE_OFF_W];
+        sq_line[entry*LINE_W+:LINE_W] <= sa_line;
         sq_start[entry*LINE_OFF_W+:LINE_OFF_W] <= sa_start;
         sq_end[entry*LINE_OFF_W+:LINE_OFF_W] <= sa_end;
-        sq_split[entry] <= sa_cross;
+        sq_split[entry] <= sa_split;
+        sq_line2[entry*LINE_W+:LINE_W] <= sa_line2;
+        sq_end2[entry*LINE_OFF_W+:LINE_OFF_W] <= sa_end2;
         sq_cause[entry*CAUSE_W+:CAUSE_W] <= sa_exc_cause;
       end
       if (sq_sd_we[entry]) begin
@@ -414,6 +500,8 @@ module chl_sq (
       .sq_rob          (sq_rob),
       .sq_op           (sq_op),
       .sq_split        (sq_split),
+      .sq_line2        (sq_line2),
+      .sq_end2         (sq_end2),
       .sq_data         (sq_data),
       .sq_data_ready   (sq_data_ready)
   );
@@ -449,6 +537,8 @@ module chl_sq (
       .sq_rob          (sq_rob),
       .sq_op           (sq_op),
       .sq_split        (sq_split),
+      .sq_line2        (sq_line2),
+      .sq_end2         (sq_end2),
       .sq_data         (sq_data),
       .sq_data_ready   (sq_data_ready)
   );
@@ -464,6 +554,8 @@ module chl_sq (
   assign sq_head0_end = sq_end[head0_idx*LINE_OFF_W+:LINE_OFF_W];
   assign sq_head0_split = sq_split[head0_idx];
   assign sq_head0_data = sq_data[head0_idx*DATA_W+:DATA_W];
+  assign sq_head0_line2 = sq_line2[head0_idx*LINE_W+:LINE_W];
+  assign sq_head0_end2 = sq_end2[head0_idx*LINE_OFF_W+:LINE_OFF_W];
 
   assign sq_head1_op = sq_op[head1_idx*OP_W+:OP_W];
   assign sq_head1_rob = sq_rob[head1_idx*ROB_POS_W+:ROB_POS_W];
@@ -472,6 +564,8 @@ module chl_sq (
   assign sq_head1_end = sq_end[head1_idx*LINE_OFF_W+:LINE_OFF_W];
   assign sq_head1_split = sq_split[head1_idx];
   assign sq_head1_data = sq_data[head1_idx*DATA_W+:DATA_W];
+  assign sq_head1_line2 = sq_line2[head1_idx*LINE_W+:LINE_W];
+  assign sq_head1_end2 = sq_end2[head1_idx*LINE_OFF_W+:LINE_OFF_W];
 
   // completion outputs
   wire cpl_first_killed = |(cpl_first_oh & sq_kill);

@@ -24,6 +24,8 @@ module chl_sq_search (
     sq_rob,
     sq_op,
     sq_split,
+    sq_line2,
+    sq_end2,
     sq_data,
     sq_data_ready
 );
@@ -64,10 +66,14 @@ module chl_sq_search (
   input [SQ_ENTRIES*ROB_POS_W-1:0] sq_rob;
   input [SQ_ENTRIES*OP_W-1:0] sq_op;
   input [SQ_ENTRIES-1:0] sq_split;
+  input [SQ_ENTRIES*LINE_W-1:0] sq_line2;
+  input [SQ_ENTRIES*LINE_OFF_W-1:0] sq_end2;
   input [SQ_ENTRIES*DATA_W-1:0] sq_data;
   input [SQ_ENTRIES-1:0] sq_data_ready;
 
   reg [SQ_ENTRIES-1:0] sq_match_s1;
+  reg [SQ_ENTRIES-1:0] sq_first_half_s1;
+  reg [SQ_ENTRIES-1:0] sq_second_half_s1;
   reg [ROB_POS_W-1:0] sq_s2_rob;
   reg [KIND_W-1:0] sq_s2_kind;
   reg [LINE_OFF_W-1:0] sq_s2_start;
@@ -92,14 +98,18 @@ module chl_sq_search (
   endfunction
 
   // s1 compare
-  // sq_range_valid is addr_ready without the faulting and line-crossing stores, whose range is
-  // empty
+  // sq_range_valid is addr_ready without the faulting stores, whose range is empty. The second
+  // half of a split store starts at byte 0 of line2, so only its end is compared.
   always @(*) begin
     for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
-      sq_match_s1[entry] = lp_s1_search & lp_s1_mask[entry] & sq_range_valid[entry] &
-          (sq_line[entry*LINE_W+:LINE_W] == lp_s1_line) &
+      sq_first_half_s1[entry] = (sq_line[entry*LINE_W+:LINE_W] == lp_s1_line) &
           (sq_start[entry*LINE_OFF_W+:LINE_OFF_W] <= lp_s1_end) &
           (lp_s1_start <= sq_end[entry*LINE_OFF_W+:LINE_OFF_W]);
+      sq_second_half_s1[entry] = sq_split[entry] &
+          (sq_line2[entry*LINE_W+:LINE_W] == lp_s1_line) &
+          (lp_s1_start <= sq_end2[entry*LINE_OFF_W+:LINE_OFF_W]);
+      sq_match_s1[entry] = lp_s1_search & lp_s1_mask[entry] & sq_range_valid[entry] &
+          (sq_first_half_s1[entry] | sq_second_half_s1[entry]);
     end
   end
 

@@ -14,6 +14,8 @@ module chl_sb_chk (
     sq_head0_end,
     sq_head0_split,
     sq_head0_data,
+    sq_head0_line2,
+    sq_head0_end2,
     sq_head1_op,
     sq_head1_rob,
     sq_head1_line,
@@ -21,6 +23,8 @@ module chl_sb_chk (
     sq_head1_end,
     sq_head1_split,
     sq_head1_data,
+    sq_head1_line2,
+    sq_head1_end2,
     l1st0_valid,
     l1st0_ready,
     l1st0_addr,
@@ -84,6 +88,7 @@ module chl_sb_chk (
 
   localparam ENTRY_W = DW_W + DATA_W + DW_BYTES;
   localparam DEPTH = SB_ENTRIES + 8;
+  localparam int LINE_BYTES = 1 << LINE_OFF_W;
 
   input clk;
   input rst_n;
@@ -100,6 +105,8 @@ module chl_sb_chk (
   input [LINE_OFF_W-1:0] sq_head0_end;
   input sq_head0_split;
   input [DATA_W-1:0] sq_head0_data;
+  input [LINE_W-1:0] sq_head0_line2;
+  input [LINE_OFF_W-1:0] sq_head0_end2;
   input [OP_W-1:0] sq_head1_op;
   input [ROB_POS_W-1:0] sq_head1_rob;
   input [LINE_W-1:0] sq_head1_line;
@@ -107,6 +114,8 @@ module chl_sb_chk (
   input [LINE_OFF_W-1:0] sq_head1_end;
   input sq_head1_split;
   input [DATA_W-1:0] sq_head1_data;
+  input [LINE_W-1:0] sq_head1_line2;
+  input [LINE_OFF_W-1:0] sq_head1_end2;
   input l1st0_valid;
   input l1st0_ready;
   input [DW_W-1:0] l1st0_addr;
@@ -165,25 +174,40 @@ module chl_sb_chk (
     for (int b = 0; b < DW_BYTES; b++) byte_enables[8*b+:8] = {8{mask[b]}};
   endfunction
 
+  function automatic int size_bytes(input logic [OP_W-1:0] op);
+    return 1 << op[OP_SIZE_LSB+:SIZE_W];
+  endfunction
+
+  // last byte of a store counted from the start of its line, so bytes past 63 are in line2
+  function automatic int store_end(input logic [LINE_OFF_W-1:0] first, input logic [OP_W-1:0] op);
+    return int'(first) + size_bytes(op) - 1;
+  endfunction
+
+  function automatic logic store_upper(input logic [LINE_OFF_W-1:0] first,
+                                       input logic [OP_W-1:0] op);
+    return store_end(first, op) / DW_BYTES != int'(first) / DW_BYTES;
+  endfunction
+
   // one doubleword of a store, built byte by byte
   function automatic logic [ENTRY_W-1:0] store_part(
-      input logic [LINE_W-1:0] line, input logic [LINE_OFF_W-1:0] first,
-      input logic [LINE_OFF_W-1:0] last, input logic [DATA_W-1:0] data, input logic upper);
-    logic [DW_IN_LINE_W-1:0] dw;
+      input logic [LINE_W-1:0] line, input logic [LINE_W-1:0] line2,
+      input logic [LINE_OFF_W-1:0] first, input logic [OP_W-1:0] op, input logic [DATA_W-1:0] data,
+      input logic upper);
+    int dw;
+    int offset;
     logic [DATA_W-1:0] part_data;
     logic [DW_BYTES-1:0] part_mask;
-    logic [LINE_OFF_W-1:0] offset;
-    dw = upper ? last[LINE_OFF_W-1:DW_OFF_W] : first[LINE_OFF_W-1:DW_OFF_W];
+    dw = int'(first) / DW_BYTES + (upper ? 1 : 0);
     part_data = '0;
     part_mask = '0;
-    for (int i = 0; i < DW_BYTES; i++) begin
-      offset = first + LINE_OFF_W'(i);
-      if (i <= int'(last) - int'(first) && offset[LINE_OFF_W-1:DW_OFF_W] == dw) begin
-        part_mask[offset[DW_OFF_W-1:0]] = 1'b1;
-        part_data[8*offset[DW_OFF_W-1:0]+:8] = data[8*i+:8];
+    for (int i = 0; i < size_bytes(op); i++) begin
+      offset = int'(first) + i;
+      if (offset / DW_BYTES == dw) begin
+        part_mask[offset%DW_BYTES] = 1'b1;
+        part_data[8*(offset%DW_BYTES)+:8] = data[8*i+:8];
       end
     end
-    return {line, dw, part_data, part_mask};
+    return {(dw * DW_BYTES >= LINE_BYTES) ? line2 : line, DW_IN_LINE_W'(dw), part_data, part_mask};
   endfunction
 
   // youngest valid entry with a byte in [first, last] of the line
@@ -216,24 +240,30 @@ module chl_sb_chk (
   wire [KIND_W-1:0] head1_kind = sq_head1_op[OP_KIND_LSB+:KIND_W];
   wire store0 = sb_cm_fire && cm_sq_cnt >= 2'd1 && head0_kind == KIND_STORE;
   wire store1 = sb_cm_fire && cm_sq_cnt == 2'd2 && head1_kind == KIND_STORE;
-  wire store0_upper = sq_head0_start[LINE_OFF_W-1:DW_OFF_W] != sq_head0_end[LINE_OFF_W-1:DW_OFF_W];
-  wire store1_upper = sq_head1_start[LINE_OFF_W-1:DW_OFF_W] != sq_head1_end[LINE_OFF_W-1:DW_OFF_W];
+  wire store0_upper = store_upper(sq_head0_start, sq_head0_op);
+  wire store1_upper = store_upper(sq_head1_start, sq_head1_op);
+  int store0_last;
+  int store1_last;
+  assign store0_last = store_end(sq_head0_start, sq_head0_op);
+  assign store1_last = store_end(sq_head1_start, sq_head1_op);
+  wire store0_crosses = store0_last >= LINE_BYTES;
+  wire store1_crosses = store1_last >= LINE_BYTES;
   wire [2:0] store0_parts = store0 ? (store0_upper ? 3'd2 : 3'd1) : 3'd0;
   wire [2:0] store1_parts = store1 ? (store1_upper ? 3'd2 : 3'd1) : 3'd0;
   wire [2:0] write_parts = store0_parts + store1_parts;
 
   wire [ENTRY_W-1:0] part_image[4];
   assign part_image[0] = store_part(
-      sq_head0_line, sq_head0_start, sq_head0_end, sq_head0_data, 1'b0
+      sq_head0_line, sq_head0_line2, sq_head0_start, sq_head0_op, sq_head0_data, 1'b0
   );
   assign part_image[1] = store_part(
-      sq_head0_line, sq_head0_start, sq_head0_end, sq_head0_data, 1'b1
+      sq_head0_line, sq_head0_line2, sq_head0_start, sq_head0_op, sq_head0_data, 1'b1
   );
   assign part_image[2] = store_part(
-      sq_head1_line, sq_head1_start, sq_head1_end, sq_head1_data, 1'b0
+      sq_head1_line, sq_head1_line2, sq_head1_start, sq_head1_op, sq_head1_data, 1'b0
   );
   assign part_image[3] = store_part(
-      sq_head1_line, sq_head1_start, sq_head1_end, sq_head1_data, 1'b1
+      sq_head1_line, sq_head1_line2, sq_head1_start, sq_head1_op, sq_head1_data, 1'b1
   );
 
   // drain
@@ -364,15 +394,17 @@ module chl_sb_chk (
 
   a_store0_range :
   assert property (@(posedge clk) disable iff (!rst_n) store0 |->
-    !sq_head0_split && sq_head0_start <= sq_head0_end &&
-    int'(sq_head0_end) - int'(sq_head0_start) + 1 == 1 << sq_head0_op[OP_SIZE_LSB+:SIZE_W])
-  else $error("chl_sb: committed store in slot 0 has an empty, split or wrong-sized range");
+    sq_head0_split == store0_crosses &&
+    int'(sq_head0_end) == (store0_crosses ? LINE_BYTES - 1 : store0_last) &&
+    (!store0_crosses || int'(sq_head0_end2) == store0_last - LINE_BYTES))
+  else $error("chl_sb: committed store in slot 0 has an empty or wrong-sized range or halves");
 
   a_store1_range :
   assert property (@(posedge clk) disable iff (!rst_n) store1 |->
-    !sq_head1_split && sq_head1_start <= sq_head1_end &&
-    int'(sq_head1_end) - int'(sq_head1_start) + 1 == 1 << sq_head1_op[OP_SIZE_LSB+:SIZE_W])
-  else $error("chl_sb: committed store in slot 1 has an empty, split or wrong-sized range");
+    sq_head1_split == store1_crosses &&
+    int'(sq_head1_end) == (store1_crosses ? LINE_BYTES - 1 : store1_last) &&
+    (!store1_crosses || int'(sq_head1_end2) == store1_last - LINE_BYTES))
+  else $error("chl_sb: committed store in slot 1 has an empty or wrong-sized range or halves");
 
   a_ev_stores :
   assert property (@(posedge clk) disable iff (!rst_n) sb_ev_stores == 2'(store0) + 2'(store1))
@@ -473,6 +505,17 @@ module chl_sb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lp1_s2_sb_sel))
   else $error("chl_sb: pipe 1 read select is not one-hot");
 
+  // cases worth seeing
+  c_split_store0 :
+  cover property (@(posedge clk) disable iff (!rst_n) store0 && sq_head0_split);
+
+  c_split_store1 :
+  cover property (@(posedge clk) disable iff (!rst_n) store1 && sq_head1_split);
+
+  c_two_split_stores :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    store0 && sq_head0_split && store1 && sq_head1_split);
+
 endmodule
 
 bind chl_sb chl_sb_chk #(
@@ -497,6 +540,8 @@ bind chl_sb chl_sb_chk #(
     .sq_head0_end(sq_head0_end),
     .sq_head0_split(sq_head0_split),
     .sq_head0_data(sq_head0_data),
+    .sq_head0_line2(sq_head0_line2),
+    .sq_head0_end2(sq_head0_end2),
     .sq_head1_op(sq_head1_op),
     .sq_head1_rob(sq_head1_rob),
     .sq_head1_line(sq_head1_line),
@@ -504,6 +549,8 @@ bind chl_sb chl_sb_chk #(
     .sq_head1_end(sq_head1_end),
     .sq_head1_split(sq_head1_split),
     .sq_head1_data(sq_head1_data),
+    .sq_head1_line2(sq_head1_line2),
+    .sq_head1_end2(sq_head1_end2),
     .l1st0_valid(l1st0_valid),
     .l1st0_ready(l1st0_ready),
     .l1st0_addr(l1st0_addr),

@@ -62,6 +62,15 @@ module chl_sq_chk (
     sq_lp1_s2_split,
     sq_lp1_s2_data,
     sq_lp1_s2_data_ready,
+    sq_a1_valid,
+    sq_a1_idx,
+    sq_a1_rob,
+    sq_a1_line,
+    sq_a1_start,
+    sq_a1_end,
+    sq_a1_split,
+    sq_a1_line2,
+    sq_a1_end2,
     sq_addr_ready,
     sq_data_ready,
     sq_head0_op,
@@ -71,6 +80,8 @@ module chl_sq_chk (
     sq_head0_end,
     sq_head0_split,
     sq_head0_data,
+    sq_head0_line2,
+    sq_head0_end2,
     sq_head1_op,
     sq_head1_rob,
     sq_head1_line,
@@ -78,6 +89,8 @@ module chl_sq_chk (
     sq_head1_end,
     sq_head1_split,
     sq_head1_data,
+    sq_head1_line2,
+    sq_head1_end2,
     cpl0_valid,
     cpl0_rob,
     cpl0_exc,
@@ -172,6 +185,17 @@ module chl_sq_chk (
   input [DATA_W-1:0] sq_lp1_s2_data;
   input sq_lp1_s2_data_ready;
 
+  // store address pipe a1
+  input sq_a1_valid;
+  input [SQ_IDX_W-1:0] sq_a1_idx;
+  input [ROB_POS_W-1:0] sq_a1_rob;
+  input [LINE_W-1:0] sq_a1_line;
+  input [LINE_OFF_W-1:0] sq_a1_start;
+  input [LINE_OFF_W-1:0] sq_a1_end;
+  input sq_a1_split;
+  input [LINE_W-1:0] sq_a1_line2;
+  input [LINE_OFF_W-1:0] sq_a1_end2;
+
   // entry state
   input [SQ_ENTRIES-1:0] sq_addr_ready;
   input [SQ_ENTRIES-1:0] sq_data_ready;
@@ -184,6 +208,8 @@ module chl_sq_chk (
   input [LINE_OFF_W-1:0] sq_head0_end;
   input sq_head0_split;
   input [DATA_W-1:0] sq_head0_data;
+  input [LINE_W-1:0] sq_head0_line2;
+  input [LINE_OFF_W-1:0] sq_head0_end2;
 
   // head entry 1
   input [OP_W-1:0] sq_head1_op;
@@ -193,6 +219,8 @@ module chl_sq_chk (
   input [LINE_OFF_W-1:0] sq_head1_end;
   input sq_head1_split;
   input [DATA_W-1:0] sq_head1_data;
+  input [LINE_W-1:0] sq_head1_line2;
+  input [LINE_OFF_W-1:0] sq_head1_end2;
 
   // completion 0
   input cpl0_valid;
@@ -213,6 +241,8 @@ module chl_sq_chk (
 
   localparam [SQ_ENTRIES-1:0] ENTRY_ZERO = 1;
   localparam [LINE_OFF_W:0] OFFSET_ONE = 1;
+  localparam int LINE_LAST_BYTE = (1 << LINE_OFF_W) - 1;
+  localparam int PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
 
   // queue model built from the ports
   logic [SQ_ENTRIES-1:0] shadow_valid;
@@ -227,6 +257,13 @@ module chl_sq_chk (
   logic [ROB_POS_W-1:0] shadow_rob[SQ_ENTRIES];
   logic [SIZE_W-1:0] shadow_size[SQ_ENTRIES];
   logic [CAUSE_W-1:0] shadow_cause[SQ_ENTRIES];
+  logic [KIND_W-1:0] shadow_kind[SQ_ENTRIES];
+  logic [SQ_ENTRIES-1:0] shadow_split;
+  logic [LINE_W-1:0] shadow_line[SQ_ENTRIES];
+  logic [LINE_OFF_W-1:0] shadow_start[SQ_ENTRIES];
+  logic [LINE_OFF_W-1:0] shadow_end[SQ_ENTRIES];
+  logic [LINE_W-1:0] shadow_line2[SQ_ENTRIES];
+  logic [LINE_OFF_W-1:0] shadow_end2[SQ_ENTRIES];
   longint unsigned cycle;
   longint unsigned addr_cycle[SQ_ENTRIES];
   longint unsigned data_cycle[SQ_ENTRIES];
@@ -246,12 +283,36 @@ module chl_sq_chk (
   logic [CAUSE_W-1:0] cpl1_expected_cause;
   logic cpl_in_order;
   logic [LINE_OFF_W:0] sa_last;
+  logic sa_atomic;
+  logic sa_misaligned;
   logic sa_expected_exc;
+  logic [CAUSE_W-1:0] sa_expected_cause;
+  logic sa_cross;
+  logic sa_expected_split;
+  logic [LINE_OFF_W-1:0] sa_expected_end;
+  logic [LINE_W-1:0] sa_expected_line2;
   logic [SQ_IDX_W-1:0] head0_idx;
   logic [SQ_IDX_W-1:0] head1_idx;
 
   function automatic logic kind_fence(input logic [OP_W-1:0] op);
     return op[OP_KIND_LSB+:KIND_W] == KIND_FENCE || op[OP_KIND_LSB+:KIND_W] == KIND_FENCE_TSO;
+  endfunction
+
+  function automatic logic kind_atomic(input logic [KIND_W-1:0] kind);
+    return kind == KIND_LR || kind == KIND_SC || kind == KIND_AMO;
+  endfunction
+
+  // halves of shadow entry e against one load half
+  function automatic logic first_half_overlaps(input int e, input logic [LINE_W-1:0] line,
+                                               input logic [LINE_OFF_W-1:0] first,
+                                               input logic [LINE_OFF_W-1:0] last);
+    return shadow_line[e] == line && shadow_start[e] <= last && first <= shadow_end[e];
+  endfunction
+
+  function automatic logic second_half_overlaps(input int e, input logic [LINE_W-1:0] line,
+                                                input logic [LINE_OFF_W-1:0] first,
+                                                input logic [LINE_OFF_W-1:0] last);
+    return shadow_split[e] && shadow_line2[e] == line && first <= shadow_end2[e];
   endfunction
 
   function automatic logic kind_wants_data(input logic [OP_W-1:0] op);
@@ -273,7 +334,17 @@ module chl_sq_chk (
     sa_write = sa_fire ? (ENTRY_ZERO << sa_idx) & shadow_valid & ~expected_kill : '0;
     sd_write = sd_fire ? (ENTRY_ZERO << sd_idx) & shadow_valid & ~expected_kill : '0;
     sa_last = {1'b0, sa_addr[LINE_OFF_W-1:0]} + (OFFSET_ONE << shadow_size[sa_idx]) - OFFSET_ONE;
-    sa_expected_exc = sa_fault || sa_last[LINE_OFF_W];
+    sa_atomic = kind_atomic(shadow_kind[sa_idx]);
+    sa_misaligned = sa_atomic && (int'(sa_addr[DW_OFF_W-1:0]) % (1 << shadow_size[sa_idx])) != 0;
+    sa_expected_exc = sa_fault || sa_misaligned;
+    if (sa_fault) sa_expected_cause = sa_cause;
+    else if (shadow_kind[sa_idx] == KIND_LR) sa_expected_cause = CAUSE_LOAD_MISALIGNED;
+    else sa_expected_cause = CAUSE_STORE_MISALIGNED;
+    sa_cross = sa_last[LINE_OFF_W];
+    sa_expected_split = sa_cross && !sa_expected_exc;
+    sa_expected_end = sa_cross ? LINE_OFF_W'(LINE_LAST_BYTE) : sa_last[LINE_OFF_W-1:0];
+    if (&sa_addr[PAGE_OFF_W-1:LINE_OFF_W]) sa_expected_line2 = {sa_ppn2, PAGE_LINE_W'(0)};
+    else sa_expected_line2 = sa_addr[PA_W-1:LINE_OFF_W] + 1'b1;
     head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
     head1_idx = (int'(head0_idx) == SQ_ENTRIES - 1) ? '0 : head0_idx + 1'b1;
   end
@@ -319,21 +390,113 @@ module chl_sq_chk (
         if (alloc0_sel[e]) begin
           shadow_rob[e] <= alloc_sq_rob0;
           shadow_size[e] <= alloc_sq_op0[OP_SIZE_LSB+:SIZE_W];
+          shadow_kind[e] <= alloc_sq_op0[OP_KIND_LSB+:KIND_W];
           shadow_fence[e] <= kind_fence(alloc_sq_op0);
           shadow_wants_data[e] <= kind_wants_data(alloc_sq_op0);
         end
         if (alloc1_sel[e]) begin
           shadow_rob[e] <= alloc_sq_rob1;
           shadow_size[e] <= alloc_sq_op1[OP_SIZE_LSB+:SIZE_W];
+          shadow_kind[e] <= alloc_sq_op1[OP_KIND_LSB+:KIND_W];
           shadow_fence[e] <= kind_fence(alloc_sq_op1);
           shadow_wants_data[e] <= kind_wants_data(alloc_sq_op1);
         end
         if (sa_write[e]) begin
           addr_cycle[e]   <= cycle;
-          shadow_cause[e] <= sa_fault ? sa_cause : CAUSE_STORE_MISALIGNED;
+          shadow_cause[e] <= sa_expected_cause;
+          shadow_split[e] <= sa_expected_split;
+          shadow_line[e]  <= sa_addr[PA_W-1:LINE_OFF_W];
+          shadow_start[e] <= sa_addr[LINE_OFF_W-1:0];
+          shadow_end[e]   <= sa_expected_end;
+          shadow_line2[e] <= sa_expected_line2;
+          shadow_end2[e]  <= sa_last[LINE_OFF_W-1:0];
         end
         if (sd_write[e]) data_cycle[e] <= cycle;
       end
+    end
+  end
+
+  // a1 registers expected from the address transfer of the previous cycle
+  logic a1_expected_valid;
+  logic [SQ_IDX_W-1:0] a1_expected_idx;
+  logic [ROB_POS_W-1:0] a1_expected_rob;
+  logic [LINE_W-1:0] a1_expected_line;
+  logic [LINE_OFF_W-1:0] a1_expected_start;
+  logic [LINE_OFF_W-1:0] a1_expected_end;
+  logic a1_expected_split;
+  logic [LINE_W-1:0] a1_expected_line2;
+  logic [LINE_OFF_W-1:0] a1_expected_end2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_expected_valid <= 1'b0;
+    end else begin
+      a1_expected_valid <= sa_write != '0 && !sa_expected_exc;
+      if (sa_fire) begin
+        a1_expected_idx   <= sa_idx;
+        a1_expected_rob   <= shadow_rob[sa_idx];
+        a1_expected_line  <= sa_addr[PA_W-1:LINE_OFF_W];
+        a1_expected_start <= sa_addr[LINE_OFF_W-1:0];
+        a1_expected_end   <= sa_expected_end;
+        a1_expected_split <= sa_expected_split;
+        a1_expected_line2 <= sa_expected_line2;
+        a1_expected_end2  <= sa_last[LINE_OFF_W-1:0];
+      end
+    end
+  end
+
+  // search results expected from the shadow, the youngest match by rob position
+  logic [SQ_ENTRIES-1:0] lp0_expected_match;
+  logic [SQ_ENTRIES-1:0] lp0_first_half;
+  logic [SQ_ENTRIES-1:0] lp0_second_half;
+  logic [SQ_ENTRIES-1:0] lp0_expected_oh;
+  logic lp0_expected_unknown;
+  logic [SQ_ENTRIES-1:0] lp1_expected_match;
+  logic [SQ_ENTRIES-1:0] lp1_first_half;
+  logic [SQ_ENTRIES-1:0] lp1_second_half;
+  logic [SQ_ENTRIES-1:0] lp1_expected_oh;
+  logic lp1_expected_unknown;
+  logic [SQ_ENTRIES-1:0] shadow_range;
+
+  always_comb begin
+    int lp0_best;
+    int lp1_best;
+    shadow_range = shadow_has_addr & ~shadow_exc;
+    lp0_best = -1;
+    lp1_best = -1;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      lp0_first_half[e] = first_half_overlaps(e, lp0_s1_line, lp0_s1_start, lp0_s1_end);
+      lp0_second_half[e] = second_half_overlaps(e, lp0_s1_line, lp0_s1_start, lp0_s1_end);
+      lp0_expected_match[e] = lp0_s1_search && lp0_s1_mask[e] && shadow_range[e] &&
+          (lp0_first_half[e] || lp0_second_half[e]);
+      if (lp0_expected_match[e] && (lp0_best < 0 || rob_older(shadow_rob[lp0_best], shadow_rob[e])))
+        lp0_best = e;
+      lp1_first_half[e] = first_half_overlaps(e, lp1_s1_line, lp1_s1_start, lp1_s1_end);
+      lp1_second_half[e] = second_half_overlaps(e, lp1_s1_line, lp1_s1_start, lp1_s1_end);
+      lp1_expected_match[e] = lp1_s1_search && lp1_s1_mask[e] && shadow_range[e] &&
+          (lp1_first_half[e] || lp1_second_half[e]);
+      if (lp1_expected_match[e] && (lp1_best < 0 || rob_older(shadow_rob[lp1_best], shadow_rob[e])))
+        lp1_best = e;
+    end
+    lp0_expected_oh = lp0_best < 0 ? '0 : ENTRY_ZERO << lp0_best;
+    lp1_expected_oh = lp1_best < 0 ? '0 : ENTRY_ZERO << lp1_best;
+    lp0_expected_unknown = lp0_s1_search && (lp0_s1_mask & ~(shadow_has_addr | shadow_fence)) != '0;
+    lp1_expected_unknown = lp1_s1_search && (lp1_s1_mask & ~(shadow_has_addr | shadow_fence)) != '0;
+  end
+
+  // entries read in s2
+  logic [SQ_IDX_W-1:0] lp0_s2_idx;
+  logic [SQ_IDX_W-1:0] lp1_s2_idx;
+  logic lp0_s2_single;
+  logic lp1_s2_single;
+  always_comb begin
+    lp0_s2_single = $onehot(lp0_s2_sq_sel);
+    lp1_s2_single = $onehot(lp1_s2_sq_sel);
+    lp0_s2_idx = '0;
+    lp1_s2_idx = '0;
+    for (int e = 0; e < SQ_ENTRIES; e++) begin
+      if (lp0_s2_sq_sel[e]) lp0_s2_idx = SQ_IDX_W'(e);
+      if (lp1_s2_sq_sel[e]) lp1_s2_idx = SQ_IDX_W'(e);
     end
   end
 
@@ -424,7 +587,79 @@ module chl_sq_chk (
       shadow_valid[head1_idx] |-> sq_head1_rob == shadow_rob[head1_idx])
   else $error("sq_head1_rob %h is not the rob of entry %0d", sq_head1_rob, head1_idx);
 
+  head0_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid[head0_idx] && shadow_range[head0_idx] |->
+      sq_head0_line == shadow_line[head0_idx] && sq_head0_start == shadow_start[head0_idx] &&
+      sq_head0_end == shadow_end[head0_idx] && sq_head0_split == shadow_split[head0_idx] &&
+      (!sq_head0_split || (sq_head0_line2 == shadow_line2[head0_idx] &&
+      sq_head0_end2 == shadow_end2[head0_idx])))
+  else $error("sq head 0 (entry %0d) differs from the entry's address", $sampled(head0_idx));
+
+  head1_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_valid[head1_idx] && shadow_range[head1_idx] |->
+      sq_head1_line == shadow_line[head1_idx] && sq_head1_start == shadow_start[head1_idx] &&
+      sq_head1_end == shadow_end[head1_idx] && sq_head1_split == shadow_split[head1_idx] &&
+      (!sq_head1_split || (sq_head1_line2 == shadow_line2[head1_idx] &&
+      sq_head1_end2 == shadow_end2[head1_idx])))
+  else $error("sq head 1 (entry %0d) differs from the entry's address", $sampled(head1_idx));
+
+  // store address pipe a1
+  a1_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> sq_a1_valid !== 1'b1)
+  else $error("sq_a1_valid high in reset");
+
+  a1_valid_follows_sa :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_a1_valid == a1_expected_valid)
+  else $error("sq_a1_valid %b, expected %b", $sampled(sq_a1_valid), $sampled(a1_expected_valid));
+
+  a1_first_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_a1_valid |-> sq_a1_idx == a1_expected_idx && sq_a1_rob == a1_expected_rob &&
+      sq_a1_line == a1_expected_line && sq_a1_start == a1_expected_start &&
+      sq_a1_end == a1_expected_end && sq_a1_split == a1_expected_split)
+  else $error("sq_a1 for sq entry %0d differs from the address transfer", $sampled(sq_a1_idx));
+
+  a1_second_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_a1_valid && sq_a1_split |-> sq_a1_line2 == a1_expected_line2 &&
+      sq_a1_end2 == a1_expected_end2)
+  else $error("sq_a1 second half of sq entry %0d is wrong", $sampled(sq_a1_idx));
+
   // load searches
+  lp0_search_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_lp0_s1_hit == (lp0_expected_match != '0) && sq_lp0_s1_hit_oh == lp0_expected_oh &&
+      sq_lp0_s1_unknown == lp0_expected_unknown)
+  else
+    $error(
+        "pipe 0 sq search oh %h, expected %h", $sampled(sq_lp0_s1_hit_oh), $sampled(lp0_expected_oh)
+    );
+
+  lp1_search_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_lp1_s1_hit == (lp1_expected_match != '0) && sq_lp1_s1_hit_oh == lp1_expected_oh &&
+      sq_lp1_s1_unknown == lp1_expected_unknown)
+  else
+    $error(
+        "pipe 1 sq search oh %h, expected %h", $sampled(sq_lp1_s1_hit_oh), $sampled(lp1_expected_oh)
+    );
+
+  lp0_s2_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp0_s2_single && shadow_range[lp0_s2_idx] |->
+      sq_lp0_s2_split == shadow_split[lp0_s2_idx] && sq_lp0_s2_start == shadow_start[lp0_s2_idx] &&
+      sq_lp0_s2_end == shadow_end[lp0_s2_idx])
+  else $error("pipe 0 s2 read of sq entry %0d differs from its range", $sampled(lp0_s2_idx));
+
+  lp1_s2_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp1_s2_single && shadow_range[lp1_s2_idx] |->
+      sq_lp1_s2_split == shadow_split[lp1_s2_idx] && sq_lp1_s2_start == shadow_start[lp1_s2_idx] &&
+      sq_lp1_s2_end == shadow_end[lp1_s2_idx])
+  else $error("pipe 1 s2 read of sq entry %0d differs from its range", $sampled(lp1_s2_idx));
+
   lp0_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       sq_lp0_s1_hit_oh
@@ -519,6 +754,19 @@ module chl_sq_chk (
   data_to_killed_entry :
   cover property (@(posedge clk) disable iff (!rst_n) sd_fire && expected_kill[sd_idx]);
 
+  split_store_address :
+  cover property (@(posedge clk) disable iff (!rst_n) sq_a1_valid && sq_a1_split);
+
+  page_crossing_store_address :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sa_write != '0 && sa_expected_split && &sa_addr[PAGE_OFF_W-1:LINE_OFF_W]);
+
+  lp0_hit_second_half :
+  cover property (@(posedge clk) disable iff (!rst_n) (sq_lp0_s1_hit_oh & lp0_second_half) != '0);
+
+  lp1_hit_second_half :
+  cover property (@(posedge clk) disable iff (!rst_n) (sq_lp1_s1_hit_oh & lp1_second_half) != '0);
+
 endmodule
 
 bind chl_sq chl_sq_chk #(
@@ -590,6 +838,15 @@ bind chl_sq chl_sq_chk #(
     .sq_lp1_s2_split(sq_lp1_s2_split),
     .sq_lp1_s2_data(sq_lp1_s2_data),
     .sq_lp1_s2_data_ready(sq_lp1_s2_data_ready),
+    .sq_a1_valid(sq_a1_valid),
+    .sq_a1_idx(sq_a1_idx),
+    .sq_a1_rob(sq_a1_rob),
+    .sq_a1_line(sq_a1_line),
+    .sq_a1_start(sq_a1_start),
+    .sq_a1_end(sq_a1_end),
+    .sq_a1_split(sq_a1_split),
+    .sq_a1_line2(sq_a1_line2),
+    .sq_a1_end2(sq_a1_end2),
     .sq_addr_ready(sq_addr_ready),
     .sq_data_ready(sq_data_ready),
     .sq_head0_op(sq_head0_op),
@@ -599,6 +856,8 @@ bind chl_sq chl_sq_chk #(
     .sq_head0_end(sq_head0_end),
     .sq_head0_split(sq_head0_split),
     .sq_head0_data(sq_head0_data),
+    .sq_head0_line2(sq_head0_line2),
+    .sq_head0_end2(sq_head0_end2),
     .sq_head1_op(sq_head1_op),
     .sq_head1_rob(sq_head1_rob),
     .sq_head1_line(sq_head1_line),
@@ -606,6 +865,8 @@ bind chl_sq chl_sq_chk #(
     .sq_head1_end(sq_head1_end),
     .sq_head1_split(sq_head1_split),
     .sq_head1_data(sq_head1_data),
+    .sq_head1_line2(sq_head1_line2),
+    .sq_head1_end2(sq_head1_end2),
     .cpl0_valid(cpl0_valid),
     .cpl0_rob(cpl0_rob),
     .cpl0_exc(cpl0_exc),
