@@ -32,16 +32,26 @@ module chl_lq (
     lq_lp0_rd_line,
     lq_lp0_rd_start,
     lq_lp0_rd_end,
+    lq_lp0_rd_split,
+    lq_lp0_rd_line2,
+    lq_lp0_rd_end2,
+    lp0_s0_bounce,
     lp0_s1_valid,
+    lp0_s1_search,
     lp0_s1_idx,
     lp0_s1_line,
     lp0_s1_start,
     lp0_s1_end,
+    lp0_s1_split,
+    lp0_s1_line2,
+    lp0_s1_end2,
+    lp0_s1_half,
     lp0_s2_wr,
     lp0_s2_idx,
     lp0_s2_fwd_valid,
     lp0_s2_fwd_sb,
     lp0_s2_fwd_rob,
+    lp0_s2_line,
     lp0_s3_valid,
     lp0_s3_idx,
     lp0_s3_done,
@@ -55,16 +65,26 @@ module chl_lq (
     lq_lp1_rd_line,
     lq_lp1_rd_start,
     lq_lp1_rd_end,
+    lq_lp1_rd_split,
+    lq_lp1_rd_line2,
+    lq_lp1_rd_end2,
+    lp1_s0_bounce,
     lp1_s1_valid,
+    lp1_s1_search,
     lp1_s1_idx,
     lp1_s1_line,
     lp1_s1_start,
     lp1_s1_end,
+    lp1_s1_split,
+    lp1_s1_line2,
+    lp1_s1_end2,
+    lp1_s1_half,
     lp1_s2_wr,
     lp1_s2_idx,
     lp1_s2_fwd_valid,
     lp1_s2_fwd_sb,
     lp1_s2_fwd_rob,
+    lp1_s2_line,
     lp1_s3_valid,
     lp1_s3_idx,
     lp1_s3_done,
@@ -75,11 +95,24 @@ module chl_lq (
     rp_lp1_pick,
     rp_lp1_pick_idx,
     sq_addr_ready,
+    sq_a1_valid,
+    sq_a1_idx,
+    sq_a1_rob,
+    sq_a1_line,
+    sq_a1_start,
+    sq_a1_end,
+    sq_a1_split,
+    sq_a1_line2,
+    sq_a1_end2,
     lq_waiting,
     lq_wait_kind,
     lq_wait_arg,
     lq_link_mask,
-    lq_older_addr_known
+    lq_older_addr_known,
+    lq_sl_cand,
+    lq_ll_cand0,
+    lq_ll_cand1,
+    lq_rob
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -129,16 +162,26 @@ module chl_lq (
   output [LINE_W-1:0] lq_lp0_rd_line;
   output [LINE_OFF_W-1:0] lq_lp0_rd_start;
   output [LINE_OFF_W-1:0] lq_lp0_rd_end;
+  output lq_lp0_rd_split;
+  output [LINE_W-1:0] lq_lp0_rd_line2;
+  output [LINE_OFF_W-1:0] lq_lp0_rd_end2;
+  input lp0_s0_bounce;
   input lp0_s1_valid;
+  input lp0_s1_search;
   input [LQ_IDX_W-1:0] lp0_s1_idx;
   input [LINE_W-1:0] lp0_s1_line;
   input [LINE_OFF_W-1:0] lp0_s1_start;
   input [LINE_OFF_W-1:0] lp0_s1_end;
+  input lp0_s1_split;
+  input [LINE_W-1:0] lp0_s1_line2;
+  input [LINE_OFF_W-1:0] lp0_s1_end2;
+  input lp0_s1_half;
   input lp0_s2_wr;
   input [LQ_IDX_W-1:0] lp0_s2_idx;
   input lp0_s2_fwd_valid;
   input lp0_s2_fwd_sb;
   input [ROB_POS_W-1:0] lp0_s2_fwd_rob;
+  input [LINE_W-1:0] lp0_s2_line;
   input lp0_s3_valid;
   input [LQ_IDX_W-1:0] lp0_s3_idx;
   input lp0_s3_done;
@@ -154,16 +197,26 @@ module chl_lq (
   output [LINE_W-1:0] lq_lp1_rd_line;
   output [LINE_OFF_W-1:0] lq_lp1_rd_start;
   output [LINE_OFF_W-1:0] lq_lp1_rd_end;
+  output lq_lp1_rd_split;
+  output [LINE_W-1:0] lq_lp1_rd_line2;
+  output [LINE_OFF_W-1:0] lq_lp1_rd_end2;
+  input lp1_s0_bounce;
   input lp1_s1_valid;
+  input lp1_s1_search;
   input [LQ_IDX_W-1:0] lp1_s1_idx;
   input [LINE_W-1:0] lp1_s1_line;
   input [LINE_OFF_W-1:0] lp1_s1_start;
   input [LINE_OFF_W-1:0] lp1_s1_end;
+  input lp1_s1_split;
+  input [LINE_W-1:0] lp1_s1_line2;
+  input [LINE_OFF_W-1:0] lp1_s1_end2;
+  input lp1_s1_half;
   input lp1_s2_wr;
   input [LQ_IDX_W-1:0] lp1_s2_idx;
   input lp1_s2_fwd_valid;
   input lp1_s2_fwd_sb;
   input [ROB_POS_W-1:0] lp1_s2_fwd_rob;
+  input [LINE_W-1:0] lp1_s2_line;
   input lp1_s3_valid;
   input [LQ_IDX_W-1:0] lp1_s3_idx;
   input lp1_s3_done;
@@ -184,6 +237,23 @@ module chl_lq (
   output [LQ_ENTRIES-1:0] lq_link_mask;
   output [LQ_ENTRIES-1:0] lq_older_addr_known;
 
+  // store address pipe
+  input sq_a1_valid;
+  input [SQ_IDX_W-1:0] sq_a1_idx;
+  input [ROB_POS_W-1:0] sq_a1_rob;
+  input [LINE_W-1:0] sq_a1_line;
+  input [LINE_OFF_W-1:0] sq_a1_start;
+  input [LINE_OFF_W-1:0] sq_a1_end;
+  input sq_a1_split;
+  input [LINE_W-1:0] sq_a1_line2;
+  input [LINE_OFF_W-1:0] sq_a1_end2;
+
+  // ordering candidates
+  output [LQ_ENTRIES-1:0] lq_sl_cand;
+  output [LQ_ENTRIES-1:0] lq_ll_cand0;
+  output [LQ_ENTRIES-1:0] lq_ll_cand1;
+  output [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
+
   `include "chl_age.vh"
 
   // entry states
@@ -202,6 +272,9 @@ module chl_lq (
   reg [LINE_W-1:0] lq_lp0_rd_line;
   reg [LINE_OFF_W-1:0] lq_lp0_rd_start;
   reg [LINE_OFF_W-1:0] lq_lp0_rd_end;
+  reg lq_lp0_rd_split;
+  reg [LINE_W-1:0] lq_lp0_rd_line2;
+  reg [LINE_OFF_W-1:0] lq_lp0_rd_end2;
   reg [ROB_POS_W-1:0] lq_lp1_rd_rob;
   reg [OP_W-1:0] lq_lp1_rd_op;
   reg [SQ_ENTRIES-1:0] lq_lp1_rd_mask;
@@ -209,11 +282,15 @@ module chl_lq (
   reg [LINE_W-1:0] lq_lp1_rd_line;
   reg [LINE_OFF_W-1:0] lq_lp1_rd_start;
   reg [LINE_OFF_W-1:0] lq_lp1_rd_end;
+  reg lq_lp1_rd_split;
+  reg [LINE_W-1:0] lq_lp1_rd_line2;
+  reg [LINE_OFF_W-1:0] lq_lp1_rd_end2;
+  reg [LQ_ENTRIES-1:0] lq_ll_cand0;
+  reg [LQ_ENTRIES-1:0] lq_ll_cand1;
 
   // entry fields, flattened by entry
   wire [LQ_ENTRIES-1:0] lq_valid;
   wire [LQ_ENTRIES*LQ_STATE_W-1:0] lq_state;
-  wire [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
   wire [LQ_ENTRIES*OP_W-1:0] lq_op;
   wire [LQ_ENTRIES*MDP_IDX_W-1:0] lq_pcidx;
   wire [LQ_ENTRIES*SQ_PTR_W-1:0] lq_sqpos;
@@ -221,12 +298,47 @@ module chl_lq (
   wire [LQ_ENTRIES*LINE_W-1:0] lq_line;
   wire [LQ_ENTRIES*LINE_OFF_W-1:0] lq_start;
   wire [LQ_ENTRIES*LINE_OFF_W-1:0] lq_end;
+  wire [LQ_ENTRIES-1:0] lq_split;
+  wire [LQ_ENTRIES*LINE_W-1:0] lq_line2;
+  wire [LQ_ENTRIES*LINE_OFF_W-1:0] lq_end2;
   wire [LQ_ENTRIES-1:0] lq_passed_s1;
+  wire [LQ_ENTRIES-1:0] lq_searched;
+  wire [LQ_ENTRIES-1:0] lq_marked;
   wire [LQ_ENTRIES-1:0] lq_fwd_valid;
   wire [LQ_ENTRIES-1:0] lq_fwd_sb;
   wire [LQ_ENTRIES*ROB_POS_W-1:0] lq_fwd_rob;
   wire [LQ_ENTRIES-1:0] lq_rd0_sel;
   wire [LQ_ENTRIES-1:0] lq_rd1_sel;
+  wire [LQ_ENTRIES-1:0] lq_s1_sel0;
+  wire [LQ_ENTRIES-1:0] lq_s1_sel1;
+
+  // reverse search of the store in a1, filtered in a2
+  wire [SQ_ENTRIES-1:0] lq_store_oh_a1 = {{(SQ_ENTRIES - 1) {1'b0}}, 1'b1} << sq_a1_idx;
+  wire [LINE_OFF_W-1:0] lq_store_end_a1 = sq_a1_end | {LINE_OFF_W{sq_a1_split}};
+  wire [LQ_ENTRIES-1:0] lq_hit_a1;
+  wire [LQ_ENTRIES-1:0] lq_late_a1;
+  reg [LQ_ENTRIES-1:0] lq_hit_a2;
+  reg [LQ_ENTRIES-1:0] lq_late_a2;
+  reg [LQ_ENTRIES-1:0] lq_late_a3;
+  reg [ROB_POS_W-1:0] lq_store_rob_a2;
+
+  // coherence transfer of the previous cycle
+  reg lq_coh_seen;
+  reg [LINE_W-1:0] lq_coh_line;
+
+  // load-load check of the s2 loads
+  reg [ROB_POS_W-1:0] lq_lp0_s1_rob;
+  reg [ROB_POS_W-1:0] lq_lp1_s1_rob;
+  reg [ROB_POS_W-1:0] lq_lp0_s2_rob;
+  reg [ROB_POS_W-1:0] lq_lp1_s2_rob;
+  wire [LQ_ENTRIES-1:0] lq_ll_next0;
+  wire [LQ_ENTRIES-1:0] lq_ll_next1;
+
+  // picks of the previous cycle, returned on a bounce
+  reg lq_pick0_s0;
+  reg [LQ_IDX_W-1:0] lq_pick0_idx_s0;
+  reg lq_pick1_s0;
+  reg [LQ_IDX_W-1:0] lq_pick1_idx_s0;
 
   genvar e;
 
@@ -244,7 +356,13 @@ module chl_lq (
       reg [LINE_W-1:0] line;
       reg [LINE_OFF_W-1:0] start;
       reg [LINE_OFF_W-1:0] last;
+      reg split;
+      reg [LINE_W-1:0] line2;
+      reg [LINE_OFF_W-1:0] last2;
       reg passed_s1;
+      reg searched;
+      reg split_recent;
+      reg marked;
       reg fwd_valid;
       reg fwd_sb;
       reg [ROB_POS_W-1:0] fwd_rob;
@@ -257,21 +375,47 @@ module chl_lq (
       wire live = valid & ~kill & ~alloc_lq_commit[e];
       wire alloc0 = alloc_lq_we0 & (alloc_lq_idx0 == ENTRY);
       wire alloc1 = alloc_lq_we1 & (alloc_lq_idx1 == ENTRY);
-      wire s1_0 = live & lp0_s1_valid & (lp0_s1_idx == ENTRY);
-      wire s1_1 = live & lp1_s1_valid & (lp1_s1_idx == ENTRY);
+      wire s1_0 = live & lp0_s1_valid & lq_s1_sel0[e];
+      wire s1_1 = live & lp1_s1_valid & lq_s1_sel1[e];
+      wire record_0 = s1_0 & lp0_s1_search & ~lp0_s1_half;
+      wire record_1 = s1_1 & lp1_s1_search & ~lp1_s1_half;
       wire s2_0 = live & lp0_s2_wr & (lp0_s2_idx == ENTRY);
       wire s2_1 = live & lp1_s2_wr & (lp1_s2_idx == ENTRY);
       wire s3_0 = live & lp0_s3_valid & (lp0_s3_idx == ENTRY);
       wire s3_1 = live & lp1_s3_valid & (lp1_s3_idx == ENTRY);
       wire pick = live & ((rp_lp0_pick & (rp_lp0_pick_idx == ENTRY)) |
                           (rp_lp1_pick & (rp_lp1_pick_idx == ENTRY)));
+      wire bounce = live & ((lp0_s0_bounce & lq_pick0_s0 & (lq_pick0_idx_s0 == ENTRY)) |
+                            (lp1_s0_bounce & lq_pick1_s0 & (lq_pick1_idx_s0 == ENTRY)));
       wire wait_0 = s3_0 & ~lp0_s3_done;
       wire wait_1 = s3_1 & ~lp1_s3_done;
+      wire to_wait = wait_0 | wait_1 | bounce;
+      wire waiting = lq_valid[e] & (lq_state[e*LQ_STATE_W+:LQ_STATE_W] == LQ_WAIT);
 
       // mask row and link bit
       wire [SQ_ENTRIES-1:0] mask_written = alloc0 ? alloc_lq_mask0 : alloc1 ? alloc_lq_mask1 : mask;
       wire [SQ_ENTRIES-1:0] mask_next = mask_written & ~alloc_sq_commit;
       wire [WAIT_ARG_W-1:0] arg_next = wait_0 ? lp0_s3_wait_arg : wait_1 ? lp1_s3_wait_arg : wait_arg;
+
+      // reverse search, every half of the load against every half of the store
+      wire [LINE_OFF_W-1:0] first_end = last | {LINE_OFF_W{split}};
+      wire first_first = (line == sq_a1_line) & (start <= lq_store_end_a1) & (sq_a1_start <= first_end);
+      wire first_second = sq_a1_split & (line == sq_a1_line2) & (start <= sq_a1_end2);
+      wire second_first = split & (line2 == sq_a1_line) & (sq_a1_start <= last2);
+      wire second_second = split & sq_a1_split & (line2 == sq_a1_line2);
+      wire overlap_a1 = first_first | first_second | second_first | second_second;
+      wire hit_a1 = sq_a1_valid & valid & searched & |(mask & lq_store_oh_a1) & overlap_a1;
+
+      // a2 filter, where a load that s3 sends back to wait in this cycle counts as waiting,
+      // because its reissue searches the store queue again
+      wire forward_younger = fwd_valid & ~fwd_sb & ~rob_older(fwd_rob, lq_store_rob_a2);
+      wire settled = valid & ~kill & ~waiting & ~wait_0 & ~wait_1;
+
+      // coherence mark and load-load check
+      wire coh_hit = lq_coh_seen & searched & ((line == lq_coh_line) | (split & (line2 == lq_coh_line)));
+      wire same_line0 = (line == lp0_s2_line) | (split & (line2 == lp0_s2_line));
+      wire same_line1 = (line == lp1_s2_line) | (split & (line2 == lp1_s2_line));
+      wire ordered = live & ~to_wait & lq_searched[e] & lq_marked[e];
 
       // the link bit is registered from the next mask and argument, which keeps the 64:1 mask mux
       // off the reissue pick path
@@ -291,23 +435,46 @@ module chl_lq (
           valid <= 1'b0;
           state <= LQ_FREE;
           passed_s1 <= 1'b0;
+          searched <= 1'b0;
+          split_recent <= 1'b0;
+          marked <= 1'b0;
+          split <= 1'b0;
           fwd_valid <= 1'b0;
           wait_kind <= WAIT_NONE;
           wait_arg <= {WAIT_ARG_W{1'b0}};
         end else if (kill | alloc_lq_commit[e]) begin
           valid <= 1'b0;
           state <= LQ_FREE;
+          searched <= 1'b0;
+          split_recent <= 1'b0;
+          marked <= 1'b0;
         end else if (alloc0 | alloc1) begin
           valid <= 1'b1;
           state <= LQ_ALLOC;
           passed_s1 <= 1'b0;
+          searched <= 1'b0;
+          split_recent <= 1'b0;
+          marked <= 1'b0;
+          split <= 1'b0;
           fwd_valid <= 1'b0;
         end else begin
+          split_recent <= 1'b0;
           if (pick | s1_0 | s1_1) begin
             state <= LQ_PIPE;
           end
+          if (pick) begin
+            fwd_valid <= 1'b0;
+          end
           if (s1_0 | s1_1) begin
             passed_s1 <= 1'b1;
+          end
+          if (record_0 | record_1) begin
+            searched <= 1'b1;
+            split <= record_0 ? lp0_s1_split : lp1_s1_split;
+            split_recent <= record_0 ? lp0_s1_split : lp1_s1_split;
+          end
+          if (coh_hit) begin
+            marked <= 1'b1;
           end
           if (s2_0 | s2_1) begin
             fwd_valid <= s2_0 ? lp0_s2_fwd_valid : lp1_s2_fwd_valid;
@@ -318,6 +485,14 @@ module chl_lq (
           if (wait_0 | wait_1) begin
             wait_kind <= wait_0 ? lp0_s3_wait : lp1_s3_wait;
             wait_arg  <= arg_next;
+          end
+          if (bounce) begin
+            state <= LQ_WAIT;
+            wait_kind <= WAIT_NONE;
+          end
+          if (to_wait) begin
+            searched <= 1'b0;
+            marked   <= 1'b0;
           end
         end
       end
@@ -330,10 +505,12 @@ module chl_lq (
           pcidx <= alloc0 ? alloc_lq_pcidx0 : alloc_lq_pcidx1;
           sqpos <= alloc0 ? alloc_lq_sqpos0 : alloc_lq_sqpos1;
         end
-        if (s1_0 | s1_1) begin
-          line  <= s1_0 ? lp0_s1_line : lp1_s1_line;
-          start <= s1_0 ? lp0_s1_start : lp1_s1_start;
-          last  <= s1_0 ? lp0_s1_end : lp1_s1_end;
+        if (record_0 | record_1) begin
+          line  <= record_0 ? lp0_s1_line : lp1_s1_line;
+          start <= record_0 ? lp0_s1_start : lp1_s1_start;
+          last  <= record_0 ? lp0_s1_end : lp1_s1_end;
+          line2 <= record_0 ? lp0_s1_line2 : lp1_s1_line2;
+          last2 <= record_0 ? lp0_s1_end2 : lp1_s1_end2;
         end
         if (s2_0 | s2_1) begin
           fwd_sb  <= s2_0 ? lp0_s2_fwd_sb : lp1_s2_fwd_sb;
@@ -352,20 +529,37 @@ module chl_lq (
       assign lq_line[e*LINE_W+:LINE_W] = line;
       assign lq_start[e*LINE_OFF_W+:LINE_OFF_W] = start;
       assign lq_end[e*LINE_OFF_W+:LINE_OFF_W] = last;
+      assign lq_split[e] = split;
+      assign lq_line2[e*LINE_W+:LINE_W] = line2;
+      assign lq_end2[e*LINE_OFF_W+:LINE_OFF_W] = last2;
       assign lq_passed_s1[e] = passed_s1;
+      assign lq_searched[e] = searched;
+      assign lq_marked[e] = marked;
       assign lq_fwd_valid[e] = fwd_valid;
       assign lq_fwd_sb[e] = fwd_sb;
       assign lq_fwd_rob[e*ROB_POS_W+:ROB_POS_W] = fwd_rob;
       assign lq_rd0_sel[e] = lp0_s0_idx == ENTRY;
       assign lq_rd1_sel[e] = lp1_s0_idx == ENTRY;
+      assign lq_s1_sel0[e] = lp0_s1_idx == ENTRY;
+      assign lq_s1_sel1[e] = lp1_s1_idx == ENTRY;
 
       // flush and wait outputs
       assign lq_kill[e] = kill;
-      assign lq_waiting[e] = lq_valid[e] & (lq_state[e*LQ_STATE_W+:LQ_STATE_W] == LQ_WAIT);
+      assign lq_waiting[e] = waiting;
       assign lq_wait_kind[e*WAIT_W+:WAIT_W] = wait_kind;
       assign lq_wait_arg[e*WAIT_ARG_W+:WAIT_ARG_W] = wait_arg;
       assign lq_link_mask[e] = link;
       assign lq_older_addr_known[e] = ~|(mask & ~sq_addr_ready);
+
+      // the outcome of a line-crossing load whose first pass was in s1 in the a0 cycle comes one
+      // cycle after a2, so its candidate is held to a3, where a replay still cancels it
+      assign lq_hit_a1[e] = hit_a1 & ~split_recent;
+      assign lq_late_a1[e] = hit_a1 & split_recent;
+
+      // ordering candidates
+      assign lq_sl_cand[e] = settled & ((lq_hit_a2[e] & ~forward_younger) | lq_late_a3[e]);
+      assign lq_ll_next0[e] = ordered & lp0_s2_wr & same_line0 & rob_older(lq_lp0_s2_rob, rob);
+      assign lq_ll_next1[e] = ordered & lp1_s2_wr & same_line1 & rob_older(lq_lp1_s2_rob, rob);
     end
   endgenerate
 
@@ -380,6 +574,9 @@ module chl_lq (
     lq_lp0_rd_line = {LINE_W{1'b0}};
     lq_lp0_rd_start = {LINE_OFF_W{1'b0}};
     lq_lp0_rd_end = {LINE_OFF_W{1'b0}};
+    lq_lp0_rd_split = 1'b0;
+    lq_lp0_rd_line2 = {LINE_W{1'b0}};
+    lq_lp0_rd_end2 = {LINE_OFF_W{1'b0}};
     for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin
       lq_lp0_rd_rob = lq_lp0_rd_rob | ({ROB_POS_W{lq_rd0_sel[entry]}} & lq_rob[entry*ROB_POS_W+:ROB_POS_W]);
       lq_lp0_rd_op = lq_lp0_rd_op | ({OP_W{lq_rd0_sel[entry]}} & lq_op[entry*OP_W+:OP_W]);
@@ -390,6 +587,9 @@ module chl_lq (
       lq_lp0_rd_start = lq_lp0_rd_start |
           ({LINE_OFF_W{lq_rd0_sel[entry]}} & lq_start[entry*LINE_OFF_W+:LINE_OFF_W]);
       lq_lp0_rd_end = lq_lp0_rd_end | ({LINE_OFF_W{lq_rd0_sel[entry]}} & lq_end[entry*LINE_OFF_W+:LINE_OFF_W]);
+      lq_lp0_rd_split = lq_lp0_rd_split | (lq_rd0_sel[entry] & lq_split[entry]);
+      lq_lp0_rd_line2 = lq_lp0_rd_line2 | ({LINE_W{lq_rd0_sel[entry]}} & lq_line2[entry*LINE_W+:LINE_W]);
+      lq_lp0_rd_end2 = lq_lp0_rd_end2 | ({LINE_OFF_W{lq_rd0_sel[entry]}} & lq_end2[entry*LINE_OFF_W+:LINE_OFF_W]);
     end
   end
 
@@ -401,6 +601,9 @@ module chl_lq (
     lq_lp1_rd_line = {LINE_W{1'b0}};
     lq_lp1_rd_start = {LINE_OFF_W{1'b0}};
     lq_lp1_rd_end = {LINE_OFF_W{1'b0}};
+    lq_lp1_rd_split = 1'b0;
+    lq_lp1_rd_line2 = {LINE_W{1'b0}};
+    lq_lp1_rd_end2 = {LINE_OFF_W{1'b0}};
     for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin
       lq_lp1_rd_rob = lq_lp1_rd_rob | ({ROB_POS_W{lq_rd1_sel[entry]}} & lq_rob[entry*ROB_POS_W+:ROB_POS_W]);
       lq_lp1_rd_op = lq_lp1_rd_op | ({OP_W{lq_rd1_sel[entry]}} & lq_op[entry*OP_W+:OP_W]);
@@ -411,10 +614,56 @@ module chl_lq (
       lq_lp1_rd_start = lq_lp1_rd_start |
           ({LINE_OFF_W{lq_rd1_sel[entry]}} & lq_start[entry*LINE_OFF_W+:LINE_OFF_W]);
       lq_lp1_rd_end = lq_lp1_rd_end | ({LINE_OFF_W{lq_rd1_sel[entry]}} & lq_end[entry*LINE_OFF_W+:LINE_OFF_W]);
+      lq_lp1_rd_split = lq_lp1_rd_split | (lq_rd1_sel[entry] & lq_split[entry]);
+      lq_lp1_rd_line2 = lq_lp1_rd_line2 | ({LINE_W{lq_rd1_sel[entry]}} & lq_line2[entry*LINE_W+:LINE_W]);
+      lq_lp1_rd_end2 = lq_lp1_rd_end2 | ({LINE_OFF_W{lq_rd1_sel[entry]}} & lq_end2[entry*LINE_OFF_W+:LINE_OFF_W]);
     end
   end
 
-  // coherence requests are accepted without effect
+  // rob of each s1 load, for its load-load check in s2
+  always @(*) begin
+    lq_lp0_s1_rob = {ROB_POS_W{1'b0}};
+    lq_lp1_s1_rob = {ROB_POS_W{1'b0}};
+    for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin
+      lq_lp0_s1_rob = lq_lp0_s1_rob | ({ROB_POS_W{lq_s1_sel0[entry]}} & lq_rob[entry*ROB_POS_W+:ROB_POS_W]);
+      lq_lp1_s1_rob = lq_lp1_s1_rob | ({ROB_POS_W{lq_s1_sel1[entry]}} & lq_rob[entry*ROB_POS_W+:ROB_POS_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    lq_lp0_s2_rob   <= lq_lp0_s1_rob;
+    lq_lp1_s2_rob   <= lq_lp1_s1_rob;
+    lq_store_rob_a2 <= sq_a1_rob;
+    lq_coh_line     <= coh_line;
+  end
+
+  // candidate and event registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_hit_a2 <= {LQ_ENTRIES{1'b0}};
+      lq_late_a2 <= {LQ_ENTRIES{1'b0}};
+      lq_late_a3 <= {LQ_ENTRIES{1'b0}};
+      lq_ll_cand0 <= {LQ_ENTRIES{1'b0}};
+      lq_ll_cand1 <= {LQ_ENTRIES{1'b0}};
+      lq_coh_seen <= 1'b0;
+      lq_pick0_s0 <= 1'b0;
+      lq_pick0_idx_s0 <= {LQ_IDX_W{1'b0}};
+      lq_pick1_s0 <= 1'b0;
+      lq_pick1_idx_s0 <= {LQ_IDX_W{1'b0}};
+    end else begin
+      lq_hit_a2 <= lq_hit_a1;
+      lq_late_a2 <= lq_late_a1;
+      lq_late_a3 <= lq_late_a2;
+      lq_ll_cand0 <= lq_ll_next0;
+      lq_ll_cand1 <= lq_ll_next1;
+      lq_coh_seen <= coh_valid & coh_ready;
+      lq_pick0_s0 <= rp_lp0_pick;
+      lq_pick0_idx_s0 <= rp_lp0_pick_idx;
+      lq_pick1_s0 <= rp_lp1_pick;
+      lq_pick1_idx_s0 <= rp_lp1_pick_idx;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coh_ready <= 1'b0;

@@ -7,6 +7,10 @@ module chl_replay (
     lq_wait_arg,
     lq_link_mask,
     lq_older_addr_known,
+    lq_sl_cand,
+    lq_ll_cand0,
+    lq_ll_cand1,
+    lq_rob,
     sq_addr_ready,
     sq_data_ready,
     sq_sd_fire,
@@ -15,6 +19,7 @@ module chl_replay (
     fill_tag,
     sb_valid,
     fl_valid,
+    fl_rob,
     rp_lp0_pick,
     rp_lp0_pick_idx,
     rp_lp1_pick,
@@ -47,6 +52,12 @@ module chl_replay (
   input [LQ_ENTRIES-1:0] lq_link_mask;
   input [LQ_ENTRIES-1:0] lq_older_addr_known;
 
+  // ordering candidates
+  input [LQ_ENTRIES-1:0] lq_sl_cand;
+  input [LQ_ENTRIES-1:0] lq_ll_cand0;
+  input [LQ_ENTRIES-1:0] lq_ll_cand1;
+  input [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
+
   // wake-up sources
   input [SQ_ENTRIES-1:0] sq_addr_ready;
   input [SQ_ENTRIES-1:0] sq_data_ready;
@@ -56,6 +67,7 @@ module chl_replay (
   input [MSHR_TAG_W-1:0] fill_tag;
   input [SB_ENTRIES-1:0] sb_valid;
   input fl_valid;
+  input [ROB_POS_W-1:0] fl_rob;
 
   // reissue
   output rp_lp0_pick;
@@ -74,12 +86,19 @@ module chl_replay (
   output rp_ev_flush_store_load;
   output rp_ev_flush_order;
 
+  `include "chl_age.vh"
+
   localparam FILL_TAGS = 1 << MSHR_TAG_W;
 
   reg rp_lp0_s0_valid;
   reg [LQ_IDX_W-1:0] rp_lp0_s0_idx;
   reg rp_lp1_s0_valid;
   reg [LQ_IDX_W-1:0] rp_lp1_s0_idx;
+  reg fr_valid;
+  reg [ROB_POS_W-1:0] fr_rob;
+  reg [FLUSH_CAUSE_W-1:0] fr_cause;
+  reg rp_ev_flush_store_load;
+  reg rp_ev_flush_order;
 
   // store data arriving this cycle counts as ready
   wire [SQ_ENTRIES-1:0] rp_sd_arrival = {{(SQ_ENTRIES - 1) {1'b0}}, sq_sd_fire} << sd_idx;
@@ -169,11 +188,65 @@ module chl_replay (
     end
   end
 
-  // flush request tied off
-  assign fr_valid = 1'b0;
-  assign fr_rob = {ROB_POS_W{1'b0}};
-  assign fr_cause = FLUSH_STORE_LOAD;
-  assign rp_ev_flush_store_load = 1'b0;
-  assign rp_ev_flush_order = 1'b0;
+  // oldest ordering violation
+  wire [LQ_ENTRIES-1:0] rp_order_req = lq_sl_cand | lq_ll_cand0 | lq_ll_cand1;
+  wire rp_order_valid;
+  wire [LQ_ENTRIES-1:0] rp_order_oh;
+  wire [LQ_IDX_W-1:0] unused_order_idx;
+  wire unused_order_second_valid;
+  wire [LQ_ENTRIES-1:0] unused_order_second_oh;
+  wire [LQ_IDX_W-1:0] unused_order_second_idx;
+  reg [ROB_POS_W-1:0] rp_order_rob;
+
+  chl_pick_oldest #(
+      .N    (LQ_ENTRIES),
+      .IDX_W(LQ_IDX_W)
+  ) u_order_pick (
+      .req         (rp_order_req),
+      .head        (alloc_lq_head[LQ_IDX_W-1:0]),
+      .first_valid (rp_order_valid),
+      .first_oh    (rp_order_oh),
+      .first_idx   (unused_order_idx),
+      .second_valid(unused_order_second_valid),
+      .second_oh   (unused_order_second_oh),
+      .second_idx  (unused_order_second_idx)
+  );
+
+  integer entry;
+
+  always @(*) begin
+    rp_order_rob = {ROB_POS_W{1'b0}};
+    for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin
+      rp_order_rob = rp_order_rob | ({ROB_POS_W{rp_order_oh[entry]}} & lq_rob[entry*ROB_POS_W+:ROB_POS_W]);
+    end
+  end
+
+  wire rp_order_store = |(rp_order_oh & lq_sl_cand);
+  wire [FLUSH_CAUSE_W-1:0] rp_order_cause = rp_order_store ? FLUSH_STORE_LOAD : FLUSH_LOAD_LOAD;
+
+  // a flush in this cycle cancels a held request at or younger than its position and drops a
+  // candidate it kills. Only the oldest candidate is checked, because every younger one dies with it
+  wire rp_held = fr_valid & ~(fl_valid & ~rob_older(fr_rob, fl_rob));
+  wire rp_order_live = rp_order_valid & ~(fl_valid & ~rob_older(rp_order_rob, fl_rob));
+  wire rp_raise = rp_order_live & (~rp_held | rob_older(rp_order_rob, fr_rob));
+
+  // flush request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_valid <= 1'b0;
+      fr_rob <= {ROB_POS_W{1'b0}};
+      fr_cause <= FLUSH_STORE_LOAD;
+      rp_ev_flush_store_load <= 1'b0;
+      rp_ev_flush_order <= 1'b0;
+    end else begin
+      fr_valid <= rp_held | rp_raise;
+      if (rp_raise) begin
+        fr_rob   <= rp_order_rob;
+        fr_cause <= rp_order_cause;
+      end
+      rp_ev_flush_store_load <= rp_raise & rp_order_store;
+      rp_ev_flush_order <= rp_raise & ~rp_order_store;
+    end
+  end
 
 endmodule

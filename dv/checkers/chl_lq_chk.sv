@@ -32,16 +32,26 @@ module chl_lq_chk (
     lq_lp0_rd_line,
     lq_lp0_rd_start,
     lq_lp0_rd_end,
+    lq_lp0_rd_split,
+    lq_lp0_rd_line2,
+    lq_lp0_rd_end2,
+    lp0_s0_bounce,
     lp0_s1_valid,
+    lp0_s1_search,
     lp0_s1_idx,
     lp0_s1_line,
     lp0_s1_start,
     lp0_s1_end,
+    lp0_s1_split,
+    lp0_s1_line2,
+    lp0_s1_end2,
+    lp0_s1_half,
     lp0_s2_wr,
     lp0_s2_idx,
     lp0_s2_fwd_valid,
     lp0_s2_fwd_sb,
     lp0_s2_fwd_rob,
+    lp0_s2_line,
     lp0_s3_valid,
     lp0_s3_idx,
     lp0_s3_done,
@@ -55,16 +65,26 @@ module chl_lq_chk (
     lq_lp1_rd_line,
     lq_lp1_rd_start,
     lq_lp1_rd_end,
+    lq_lp1_rd_split,
+    lq_lp1_rd_line2,
+    lq_lp1_rd_end2,
+    lp1_s0_bounce,
     lp1_s1_valid,
+    lp1_s1_search,
     lp1_s1_idx,
     lp1_s1_line,
     lp1_s1_start,
     lp1_s1_end,
+    lp1_s1_split,
+    lp1_s1_line2,
+    lp1_s1_end2,
+    lp1_s1_half,
     lp1_s2_wr,
     lp1_s2_idx,
     lp1_s2_fwd_valid,
     lp1_s2_fwd_sb,
     lp1_s2_fwd_rob,
+    lp1_s2_line,
     lp1_s3_valid,
     lp1_s3_idx,
     lp1_s3_done,
@@ -75,11 +95,23 @@ module chl_lq_chk (
     rp_lp1_pick,
     rp_lp1_pick_idx,
     sq_addr_ready,
+    sq_a1_valid,
+    sq_a1_idx,
+    sq_a1_rob,
+    sq_a1_line,
+    sq_a1_start,
+    sq_a1_end,
+    sq_a1_split,
+    sq_a1_line2,
+    sq_a1_end2,
     lq_waiting,
     lq_wait_kind,
     lq_wait_arg,
     lq_link_mask,
     lq_older_addr_known,
+    lq_sl_cand,
+    lq_ll_cand0,
+    lq_ll_cand1,
     lq_valid,
     lq_state,
     lq_rob,
@@ -87,7 +119,19 @@ module chl_lq_chk (
     lq_mask,
     lq_passed_s1,
     lq_fwd_valid,
-    alloc_sq_head
+    lq_fwd_sb,
+    lq_fwd_rob,
+    lq_line,
+    lq_start,
+    lq_end,
+    lq_split,
+    lq_line2,
+    lq_end2,
+    lq_searched,
+    lq_marked,
+    alloc_sq_head,
+    fr_valid,
+    fr_rob
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -145,16 +189,26 @@ module chl_lq_chk (
   input [LINE_W-1:0] lq_lp0_rd_line;
   input [LINE_OFF_W-1:0] lq_lp0_rd_start;
   input [LINE_OFF_W-1:0] lq_lp0_rd_end;
+  input lq_lp0_rd_split;
+  input [LINE_W-1:0] lq_lp0_rd_line2;
+  input [LINE_OFF_W-1:0] lq_lp0_rd_end2;
+  input lp0_s0_bounce;
   input lp0_s1_valid;
+  input lp0_s1_search;
   input [LQ_IDX_W-1:0] lp0_s1_idx;
   input [LINE_W-1:0] lp0_s1_line;
   input [LINE_OFF_W-1:0] lp0_s1_start;
   input [LINE_OFF_W-1:0] lp0_s1_end;
+  input lp0_s1_split;
+  input [LINE_W-1:0] lp0_s1_line2;
+  input [LINE_OFF_W-1:0] lp0_s1_end2;
+  input lp0_s1_half;
   input lp0_s2_wr;
   input [LQ_IDX_W-1:0] lp0_s2_idx;
   input lp0_s2_fwd_valid;
   input lp0_s2_fwd_sb;
   input [ROB_POS_W-1:0] lp0_s2_fwd_rob;
+  input [LINE_W-1:0] lp0_s2_line;
   input lp0_s3_valid;
   input [LQ_IDX_W-1:0] lp0_s3_idx;
   input lp0_s3_done;
@@ -170,16 +224,26 @@ module chl_lq_chk (
   input [LINE_W-1:0] lq_lp1_rd_line;
   input [LINE_OFF_W-1:0] lq_lp1_rd_start;
   input [LINE_OFF_W-1:0] lq_lp1_rd_end;
+  input lq_lp1_rd_split;
+  input [LINE_W-1:0] lq_lp1_rd_line2;
+  input [LINE_OFF_W-1:0] lq_lp1_rd_end2;
+  input lp1_s0_bounce;
   input lp1_s1_valid;
+  input lp1_s1_search;
   input [LQ_IDX_W-1:0] lp1_s1_idx;
   input [LINE_W-1:0] lp1_s1_line;
   input [LINE_OFF_W-1:0] lp1_s1_start;
   input [LINE_OFF_W-1:0] lp1_s1_end;
+  input lp1_s1_split;
+  input [LINE_W-1:0] lp1_s1_line2;
+  input [LINE_OFF_W-1:0] lp1_s1_end2;
+  input lp1_s1_half;
   input lp1_s2_wr;
   input [LQ_IDX_W-1:0] lp1_s2_idx;
   input lp1_s2_fwd_valid;
   input lp1_s2_fwd_sb;
   input [ROB_POS_W-1:0] lp1_s2_fwd_rob;
+  input [LINE_W-1:0] lp1_s2_line;
   input lp1_s3_valid;
   input [LQ_IDX_W-1:0] lp1_s3_idx;
   input lp1_s3_done;
@@ -200,6 +264,20 @@ module chl_lq_chk (
   input [LQ_ENTRIES-1:0] lq_link_mask;
   input [LQ_ENTRIES-1:0] lq_older_addr_known;
 
+  // store address pipe and ordering candidates
+  input sq_a1_valid;
+  input [SQ_IDX_W-1:0] sq_a1_idx;
+  input [ROB_POS_W-1:0] sq_a1_rob;
+  input [LINE_W-1:0] sq_a1_line;
+  input [LINE_OFF_W-1:0] sq_a1_start;
+  input [LINE_OFF_W-1:0] sq_a1_end;
+  input sq_a1_split;
+  input [LINE_W-1:0] sq_a1_line2;
+  input [LINE_OFF_W-1:0] sq_a1_end2;
+  input [LQ_ENTRIES-1:0] lq_sl_cand;
+  input [LQ_ENTRIES-1:0] lq_ll_cand0;
+  input [LQ_ENTRIES-1:0] lq_ll_cand1;
+
   // internal state
   input [LQ_ENTRIES-1:0] lq_valid;
   input [LQ_ENTRIES*LQ_STATE_W-1:0] lq_state;
@@ -208,7 +286,21 @@ module chl_lq_chk (
   input [LQ_ENTRIES*SQ_ENTRIES-1:0] lq_mask;
   input [LQ_ENTRIES-1:0] lq_passed_s1;
   input [LQ_ENTRIES-1:0] lq_fwd_valid;
+  input [LQ_ENTRIES-1:0] lq_fwd_sb;
+  input [LQ_ENTRIES*ROB_POS_W-1:0] lq_fwd_rob;
+  input [LQ_ENTRIES*LINE_W-1:0] lq_line;
+  input [LQ_ENTRIES*LINE_OFF_W-1:0] lq_start;
+  input [LQ_ENTRIES*LINE_OFF_W-1:0] lq_end;
+  input [LQ_ENTRIES-1:0] lq_split;
+  input [LQ_ENTRIES*LINE_W-1:0] lq_line2;
+  input [LQ_ENTRIES*LINE_OFF_W-1:0] lq_end2;
+  input [LQ_ENTRIES-1:0] lq_searched;
+  input [LQ_ENTRIES-1:0] lq_marked;
   input [SQ_PTR_W-1:0] alloc_sq_head;
+
+  // flush request at the top
+  input fr_valid;
+  input [ROB_POS_W-1:0] fr_rob;
 
   // sq indices in the circular range [from, upto)
   function automatic [SQ_ENTRIES-1:0] sq_range(input [SQ_PTR_W-1:0] from,
@@ -230,6 +322,15 @@ module chl_lq_chk (
       end else begin
         sq_ahead = upto[SQ_IDX_W-1:0] <= from[SQ_IDX_W-1:0];
       end
+    end
+  endfunction
+
+  // two byte ranges of a line share a byte
+  function automatic logic ranges_meet(
+      input [LINE_OFF_W-1:0] first_lo, input [LINE_OFF_W-1:0] first_hi,
+      input [LINE_OFF_W-1:0] second_lo, input [LINE_OFF_W-1:0] second_hi);
+    begin
+      ranges_meet = first_lo <= second_hi && second_lo <= first_hi;
     end
   endfunction
 
@@ -313,7 +414,10 @@ module chl_lq_chk (
     lp0_s0_idx < LQ_ENTRIES && lq_valid[lp0_s0_idx] |->
       lq_lp0_rd_mask == lq_mask[lp0_s0_idx*SQ_ENTRIES+:SQ_ENTRIES] &&
       lq_lp0_rd_rob == lq_rob[lp0_s0_idx*ROB_POS_W+:ROB_POS_W] &&
-      lq_lp0_rd_sqpos == lq_sqpos[lp0_s0_idx*SQ_PTR_W+:SQ_PTR_W])
+      lq_lp0_rd_sqpos == lq_sqpos[lp0_s0_idx*SQ_PTR_W+:SQ_PTR_W] &&
+      lq_lp0_rd_split == lq_split[lp0_s0_idx] &&
+      (!lq_lp0_rd_split || lq_lp0_rd_line2 == lq_line2[lp0_s0_idx*LINE_W+:LINE_W] &&
+       lq_lp0_rd_end2 == lq_end2[lp0_s0_idx*LINE_OFF_W+:LINE_OFF_W]))
   else $error("chl_lq: pipe 0 read of entry %0d returns other fields", $sampled(lp0_s0_idx));
 
   a_read1 :
@@ -321,13 +425,25 @@ module chl_lq_chk (
     lp1_s0_idx < LQ_ENTRIES && lq_valid[lp1_s0_idx] |->
       lq_lp1_rd_mask == lq_mask[lp1_s0_idx*SQ_ENTRIES+:SQ_ENTRIES] &&
       lq_lp1_rd_rob == lq_rob[lp1_s0_idx*ROB_POS_W+:ROB_POS_W] &&
-      lq_lp1_rd_sqpos == lq_sqpos[lp1_s0_idx*SQ_PTR_W+:SQ_PTR_W])
+      lq_lp1_rd_sqpos == lq_sqpos[lp1_s0_idx*SQ_PTR_W+:SQ_PTR_W] &&
+      lq_lp1_rd_split == lq_split[lp1_s0_idx] &&
+      (!lq_lp1_rd_split || lq_lp1_rd_line2 == lq_line2[lp1_s0_idx*LINE_W+:LINE_W] &&
+       lq_lp1_rd_end2 == lq_end2[lp1_s0_idx*LINE_OFF_W+:LINE_OFF_W]))
   else $error("chl_lq: pipe 1 read of entry %0d returns other fields", $sampled(lp1_s0_idx));
 
   // outputs
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {lq_kill, lq_waiting, lq_link_mask, lq_older_addr_known, coh_ready}
+      {
+        lq_kill,
+        lq_waiting,
+        lq_link_mask,
+        lq_older_addr_known,
+        coh_ready,
+        lq_sl_cand,
+        lq_ll_cand0,
+        lq_ll_cand1
+      }
   ))
   else $error("chl_lq: unknown value on a control output");
 
@@ -349,11 +465,73 @@ module chl_lq_chk (
   logic [LQ_ENTRIES-1:0] wait0;
   logic [LQ_ENTRIES-1:0] wait1;
   logic [LQ_ENTRIES-1:0] done;
+  logic [LINE_W-1:0] line[LQ_ENTRIES];
+  logic [LINE_W-1:0] line2[LQ_ENTRIES];
+  logic [LINE_OFF_W-1:0] first_lo[LQ_ENTRIES];
+  logic [LINE_OFF_W-1:0] first_hi[LQ_ENTRIES];
+  logic [LINE_OFF_W-1:0] second_hi[LQ_ENTRIES];
+  logic [ROB_POS_W-1:0] fwd_rob[LQ_ENTRIES];
+  logic [LQ_ENTRIES-1:0] record0;
+  logic [LQ_ENTRIES-1:0] record1;
+  logic [LQ_ENTRIES-1:0] bounced;
+  logic [LQ_ENTRIES-1:0] leaves;
+  logic [LQ_ENTRIES-1:0] settled;
+  logic [LQ_ENTRIES-1:0] found_a1;
+  logic [LQ_ENTRIES-1:0] forward_covers_a1;
+  logic [LQ_ENTRIES-1:0] forward_covers_a2;
+  logic [LQ_ENTRIES-1:0] performed_a1;
+  logic [LQ_ENTRIES-1:0] coh_match;
+  logic [LQ_ENTRIES-1:0] order0;
+  logic [LQ_ENTRIES-1:0] order1;
+  logic [LQ_ENTRIES-1:0] recent_split;
+
+  // own copies of the pick, the coherence transfer and the store of the cycle before
+  logic pick0_seen;
+  logic pick1_seen;
+  logic [LQ_IDX_W-1:0] pick0_seen_idx;
+  logic [LQ_IDX_W-1:0] pick1_seen_idx;
+  logic coh_seen;
+  logic [LINE_W-1:0] coh_seen_line;
+  logic [ROB_POS_W-1:0] store_rob_a2;
+  logic [LINE_OFF_W-1:0] store_first_hi;
+  logic [ROB_POS_W-1:0] lp0_s2_rob;
+  logic [ROB_POS_W-1:0] lp1_s2_rob;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick0_seen <= 1'b0;
+      pick1_seen <= 1'b0;
+      coh_seen <= 1'b0;
+      recent_split <= '0;
+    end else begin
+      pick0_seen <= rp_lp0_pick;
+      pick1_seen <= rp_lp1_pick;
+      coh_seen   <= coh_valid && coh_ready;
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        recent_split[entry] <= (record0[entry] && lp0_s1_split) || (record1[entry] && lp1_s1_split);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick0_seen_idx <= rp_lp0_pick_idx;
+    pick1_seen_idx <= rp_lp1_pick_idx;
+    coh_seen_line  <= coh_line;
+    store_rob_a2   <= sq_a1_rob;
+  end
+
+  assign store_first_hi = sq_a1_split ? '1 : sq_a1_end;
+  assign lp0_s2_rob = rob[lp0_s2_idx];
+  assign lp1_s2_rob = rob[lp1_s2_idx];
 
   always_comb begin
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
       logic [LQ_IDX_W-1:0] index;
       logic live;
+      logic meet_first;
+      logic meet_store_second;
+      logic meet_load_second;
+      logic meet_second;
       index = entry[LQ_IDX_W-1:0];
       state[entry] = lq_state[entry*LQ_STATE_W+:LQ_STATE_W];
       rob[entry] = lq_rob[entry*ROB_POS_W+:ROB_POS_W];
@@ -369,6 +547,47 @@ module chl_lq_chk (
       wait1[entry] = live && lp1_s3_valid && lp1_s3_idx == index && !lp1_s3_done;
       done[entry] = live && ((lp0_s3_valid && lp0_s3_idx == index && lp0_s3_done) ||
                              (lp1_s3_valid && lp1_s3_idx == index && lp1_s3_done));
+      live = live && !alloc_lq_commit[entry];
+      record0[entry] = live && lp0_s1_valid && lp0_s1_search && lp0_s1_idx == index && !lp0_s1_half;
+      record1[entry] = live && lp1_s1_valid && lp1_s1_search && lp1_s1_idx == index && !lp1_s1_half;
+      bounced[entry] = live && ((lp0_s0_bounce && pick0_seen && pick0_seen_idx == index) ||
+                                (lp1_s0_bounce && pick1_seen && pick1_seen_idx == index));
+      leaves[entry] = wait0[entry] || wait1[entry] || bounced[entry];
+      settled[entry] = lq_valid[entry] && !lq_kill[entry] && !lq_waiting[entry] && !wait0[entry] && !wait1[entry];
+
+      // halves of the entry
+      line[entry] = lq_line[entry*LINE_W+:LINE_W];
+      line2[entry] = lq_line2[entry*LINE_W+:LINE_W];
+      first_lo[entry] = lq_start[entry*LINE_OFF_W+:LINE_OFF_W];
+      first_hi[entry] = lq_split[entry] ? '1 : lq_end[entry*LINE_OFF_W+:LINE_OFF_W];
+      second_hi[entry] = lq_end2[entry*LINE_OFF_W+:LINE_OFF_W];
+      fwd_rob[entry] = lq_fwd_rob[entry*ROB_POS_W+:ROB_POS_W];
+
+      // reverse search of the a1 store, half by half
+      meet_first = line[entry] == sq_a1_line &&
+          ranges_meet(first_lo[entry], first_hi[entry], sq_a1_start, store_first_hi);
+      meet_store_second = sq_a1_split && line[entry] == sq_a1_line2 &&
+          ranges_meet(first_lo[entry], first_hi[entry], '0, sq_a1_end2);
+      meet_load_second = lq_split[entry] && line2[entry] == sq_a1_line &&
+          ranges_meet('0, second_hi[entry], sq_a1_start, store_first_hi);
+      meet_second = lq_split[entry] && sq_a1_split && line2[entry] == sq_a1_line2;
+      found_a1[entry] = sq_a1_valid && lq_valid[entry] && lq_searched[entry] && mask[entry][sq_a1_idx] &&
+          (meet_first || meet_store_second || meet_load_second || meet_second);
+      forward_covers_a1[entry] = lq_fwd_valid[entry] && !lq_fwd_sb[entry] &&
+          !rob_older(fwd_rob[entry], sq_a1_rob);
+      forward_covers_a2[entry] = lq_fwd_valid[entry] && !lq_fwd_sb[entry] &&
+          !rob_older(fwd_rob[entry], store_rob_a2);
+      performed_a1[entry] = found_a1[entry] && state[entry] == LQ_DONE && !forward_covers_a1[entry] && !lq_kill[entry];
+
+      // coherence marks and the load-load check
+      coh_match[entry] = coh_seen && lq_searched[entry] &&
+          (line[entry] == coh_seen_line || (lq_split[entry] && line2[entry] == coh_seen_line));
+      order0[entry] = lp0_s2_wr && live && !leaves[entry] && lq_searched[entry] && lq_marked[entry] &&
+          rob_older(lp0_s2_rob, rob[entry]) &&
+          (line[entry] == lp0_s2_line || (lq_split[entry] && line2[entry] == lp0_s2_line));
+      order1[entry] = lp1_s2_wr && live && !leaves[entry] && lq_searched[entry] && lq_marked[entry] &&
+          rob_older(lp1_s2_rob, rob[entry]) &&
+          (line[entry] == lp1_s2_line || (lq_split[entry] && line2[entry] == lp1_s2_line));
     end
   end
 
@@ -480,6 +699,92 @@ module chl_lq_chk (
       assert property (@(posedge clk) disable iff (!rst_n) done[e] |=> state[e] == LQ_DONE)
       else $error("chl_lq: entry %0d not done after s3", e);
 
+      // reverse search
+      a_searched_state :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_searched[e] |-> lq_valid[e] && lq_passed_s1[e] && state[e] != LQ_WAIT && state[e] != LQ_ALLOC)
+      else $error("chl_lq: entry %0d searched in state %0d", e, $sampled(state[e]));
+
+      a_record :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        record0[e] || record1[e] |=> lq_searched[e] && lq_split[e] == $past(
+          record0[e] ? lp0_s1_split : lp1_s1_split
+      ) && (!lq_split[e] || line2[e] == $past(
+          record0[e] ? lp0_s1_line2 : lp1_s1_line2
+      ) && second_hi[e] == $past(
+          record0[e] ? lp0_s1_end2 : lp1_s1_end2
+      )))
+      else $error("chl_lq: first pass of entry %0d not recorded", e);
+
+      a_leave :
+      assert property (@(posedge clk) disable iff (!rst_n) leaves[e] |=> !lq_searched[e] && !lq_marked[e])
+      else
+        $error("chl_lq: entry %0d keeps its searched flag or mark on entering the wait state", e);
+
+      a_bounce :
+      assert property (@(posedge clk) disable iff (!rst_n) bounced[e] |=> lq_waiting[e] && kind[e] == WAIT_NONE)
+      else $error("chl_lq: bounced entry %0d not back in the wait state", e);
+
+      a_sl_searched :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_sl_cand[e] |-> lq_valid[e] && !lq_waiting[e] && ($past(
+          found_a1[e]
+      ) || $past(
+          found_a1[e], 2
+      )))
+      else $error("chl_lq: store-load candidate %0d without a reverse search hit", e);
+
+      a_sl_found :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        settled[e] && !forward_covers_a2[e] && $past(
+          found_a1[e] && !recent_split[e]
+      ) |-> lq_sl_cand[e])
+      else $error("chl_lq: reverse search hit on entry %0d gives no candidate in a2", e);
+
+      a_sl_found_late :
+      assert property (@(posedge clk) disable iff (!rst_n) settled[e] && $past(
+          found_a1[e] && recent_split[e], 2
+      ) |-> lq_sl_cand[e])
+      else $error("chl_lq: reverse search hit on split entry %0d gives no candidate in a3", e);
+
+      // a performed load hit in a1 is flushed from a3
+      a_flush_a3 :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          performed_a1[e], 2
+      ) && $past(
+          !lq_kill[e]
+      ) |-> fr_valid && (fr_rob == rob[e] || rob_older(
+          fr_rob, rob[e]
+      )))
+      else $error("chl_lq: no flush request in a3 for performed entry %0d", e);
+
+      // coherence marks
+      a_mark_searched :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_marked[e] |-> lq_valid[e] && lq_searched[e])
+      else $error("chl_lq: entry %0d marked without being searched", e);
+
+      a_mark_set :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        coh_match[e] && lq_valid[e] && !lq_kill[e] && !alloc_lq_commit[e] && !leaves[e] |=> lq_marked[e])
+      else $error("chl_lq: entry %0d on the invalidated line not marked", e);
+
+      a_mark_cause :
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+          lq_marked[e]
+      ) && lq_marked[e] |-> $past(
+          coh_match[e]
+      ))
+      else $error("chl_lq: entry %0d marked without a coherence request on its line", e);
+
+      // load-load candidates
+      a_ll0 :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_ll_cand0[e] == $past(order0[e]))
+      else $error("chl_lq: load-load candidate %0d of pipe 0 is wrong", e);
+
+      a_ll1 :
+      assert property (@(posedge clk) disable iff (!rst_n) lq_ll_cand1[e] == $past(order1[e]))
+      else $error("chl_lq: load-load candidate %0d of pipe 1 is wrong", e);
+
       // flush and commit
       a_kill :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -553,16 +858,26 @@ bind chl_lq chl_lq_chk #(
     .lq_lp0_rd_line(lq_lp0_rd_line),
     .lq_lp0_rd_start(lq_lp0_rd_start),
     .lq_lp0_rd_end(lq_lp0_rd_end),
+    .lq_lp0_rd_split(lq_lp0_rd_split),
+    .lq_lp0_rd_line2(lq_lp0_rd_line2),
+    .lq_lp0_rd_end2(lq_lp0_rd_end2),
+    .lp0_s0_bounce(lp0_s0_bounce),
     .lp0_s1_valid(lp0_s1_valid),
+    .lp0_s1_search(lp0_s1_search),
     .lp0_s1_idx(lp0_s1_idx),
     .lp0_s1_line(lp0_s1_line),
     .lp0_s1_start(lp0_s1_start),
     .lp0_s1_end(lp0_s1_end),
+    .lp0_s1_split(lp0_s1_split),
+    .lp0_s1_line2(lp0_s1_line2),
+    .lp0_s1_end2(lp0_s1_end2),
+    .lp0_s1_half(lp0_s1_half),
     .lp0_s2_wr(lp0_s2_wr),
     .lp0_s2_idx(lp0_s2_idx),
     .lp0_s2_fwd_valid(lp0_s2_fwd_valid),
     .lp0_s2_fwd_sb(lp0_s2_fwd_sb),
     .lp0_s2_fwd_rob(lp0_s2_fwd_rob),
+    .lp0_s2_line(lp0_s2_line),
     .lp0_s3_valid(lp0_s3_valid),
     .lp0_s3_idx(lp0_s3_idx),
     .lp0_s3_done(lp0_s3_done),
@@ -576,16 +891,26 @@ bind chl_lq chl_lq_chk #(
     .lq_lp1_rd_line(lq_lp1_rd_line),
     .lq_lp1_rd_start(lq_lp1_rd_start),
     .lq_lp1_rd_end(lq_lp1_rd_end),
+    .lq_lp1_rd_split(lq_lp1_rd_split),
+    .lq_lp1_rd_line2(lq_lp1_rd_line2),
+    .lq_lp1_rd_end2(lq_lp1_rd_end2),
+    .lp1_s0_bounce(lp1_s0_bounce),
     .lp1_s1_valid(lp1_s1_valid),
+    .lp1_s1_search(lp1_s1_search),
     .lp1_s1_idx(lp1_s1_idx),
     .lp1_s1_line(lp1_s1_line),
     .lp1_s1_start(lp1_s1_start),
     .lp1_s1_end(lp1_s1_end),
+    .lp1_s1_split(lp1_s1_split),
+    .lp1_s1_line2(lp1_s1_line2),
+    .lp1_s1_end2(lp1_s1_end2),
+    .lp1_s1_half(lp1_s1_half),
     .lp1_s2_wr(lp1_s2_wr),
     .lp1_s2_idx(lp1_s2_idx),
     .lp1_s2_fwd_valid(lp1_s2_fwd_valid),
     .lp1_s2_fwd_sb(lp1_s2_fwd_sb),
     .lp1_s2_fwd_rob(lp1_s2_fwd_rob),
+    .lp1_s2_line(lp1_s2_line),
     .lp1_s3_valid(lp1_s3_valid),
     .lp1_s3_idx(lp1_s3_idx),
     .lp1_s3_done(lp1_s3_done),
@@ -596,11 +921,23 @@ bind chl_lq chl_lq_chk #(
     .rp_lp1_pick(rp_lp1_pick),
     .rp_lp1_pick_idx(rp_lp1_pick_idx),
     .sq_addr_ready(sq_addr_ready),
+    .sq_a1_valid(sq_a1_valid),
+    .sq_a1_idx(sq_a1_idx),
+    .sq_a1_rob(sq_a1_rob),
+    .sq_a1_line(sq_a1_line),
+    .sq_a1_start(sq_a1_start),
+    .sq_a1_end(sq_a1_end),
+    .sq_a1_split(sq_a1_split),
+    .sq_a1_line2(sq_a1_line2),
+    .sq_a1_end2(sq_a1_end2),
     .lq_waiting(lq_waiting),
     .lq_wait_kind(lq_wait_kind),
     .lq_wait_arg(lq_wait_arg),
     .lq_link_mask(lq_link_mask),
     .lq_older_addr_known(lq_older_addr_known),
+    .lq_sl_cand(lq_sl_cand),
+    .lq_ll_cand0(lq_ll_cand0),
+    .lq_ll_cand1(lq_ll_cand1),
     .lq_valid(lq_valid),
     .lq_state(lq_state),
     .lq_rob(lq_rob),
@@ -608,5 +945,17 @@ bind chl_lq chl_lq_chk #(
     .lq_mask(lq_mask),
     .lq_passed_s1(lq_passed_s1),
     .lq_fwd_valid(lq_fwd_valid),
-    .alloc_sq_head(chl_lsq.alloc_sq_head)
+    .lq_fwd_sb(lq_fwd_sb),
+    .lq_fwd_rob(lq_fwd_rob),
+    .lq_line(lq_line),
+    .lq_start(lq_start),
+    .lq_end(lq_end),
+    .lq_split(lq_split),
+    .lq_line2(lq_line2),
+    .lq_end2(lq_end2),
+    .lq_searched(lq_searched),
+    .lq_marked(lq_marked),
+    .alloc_sq_head(chl_lsq.alloc_sq_head),
+    .fr_valid(chl_lsq.fr_valid),
+    .fr_rob(chl_lsq.fr_rob)
 );

@@ -7,6 +7,10 @@ module chl_replay_chk (
     lq_wait_arg,
     lq_link_mask,
     lq_older_addr_known,
+    lq_sl_cand,
+    lq_ll_cand0,
+    lq_ll_cand1,
+    lq_rob,
     sq_addr_ready,
     sq_data_ready,
     sq_sd_fire,
@@ -49,6 +53,12 @@ module chl_replay_chk (
   input [LQ_ENTRIES-1:0] lq_link_mask;
   input [LQ_ENTRIES-1:0] lq_older_addr_known;
 
+  // ordering candidates
+  input [LQ_ENTRIES-1:0] lq_sl_cand;
+  input [LQ_ENTRIES-1:0] lq_ll_cand0;
+  input [LQ_ENTRIES-1:0] lq_ll_cand1;
+  input [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
+
   // wake-up sources
   input [SQ_ENTRIES-1:0] sq_addr_ready;
   input [SQ_ENTRIES-1:0] sq_data_ready;
@@ -76,7 +86,7 @@ module chl_replay_chk (
   input rp_ev_flush_store_load;
   input rp_ev_flush_order;
 
-  // flush position, from the top
+  // flush position
   input [ROB_POS_W-1:0] fl_rob;
 
   // place of an entry counting from the lq head
@@ -216,9 +226,89 @@ module chl_replay_chk (
         "chl_replay: flush request for %h dropped or made younger without a flush", $past(fr_rob)
     );
 
+  // oldest ordering candidate counting from the lq head
+  logic order_any;
+  logic order_store;
+  logic [ROB_POS_W-1:0] order_rob;
+  logic order_live;
+  logic request_held;
+  logic request_new;
+  logic fr_valid_before;
+  logic [ROB_POS_W-1:0] fr_rob_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_valid_before <= 1'b0;
+    end else begin
+      fr_valid_before <= fr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) fr_rob_before <= fr_rob;
+
+  always_comb begin
+    logic [LQ_ENTRIES-1:0] order;
+    int best;
+    order = lq_sl_cand | lq_ll_cand0 | lq_ll_cand1;
+    order_any = |order;
+    order_store = 1'b0;
+    order_rob = '0;
+    best = LQ_ENTRIES;
+    for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+      if (order[entry] && age_rank(entry[LQ_IDX_W-1:0], alloc_lq_head) < best) begin
+        best = age_rank(entry[LQ_IDX_W-1:0], alloc_lq_head);
+        order_rob = lq_rob[entry*ROB_POS_W+:ROB_POS_W];
+        order_store = lq_sl_cand[entry];
+      end
+    end
+    order_live   = order_any && !(fl_valid && !rob_older(order_rob, fl_rob));
+    request_held = fr_valid && !(fl_valid && !rob_older(fr_rob, fl_rob));
+    request_new  = fr_valid && !(fr_valid_before && fr_rob == fr_rob_before);
+  end
+
+  a_fr_raise :
+  assert property (@(posedge clk) disable iff (!rst_n) order_live |=> fr_valid && (fr_rob == $past(
+      order_rob
+  ) || rob_older(
+      fr_rob, $past(order_rob)
+  )))
+  else $error("chl_replay: no flush request for the candidate at %h", $past(order_rob));
+
+  a_fr_take :
+  assert property (@(posedge clk) disable iff (!rst_n) order_live && (!request_held || rob_older(
+      order_rob, fr_rob
+  )) |=> fr_rob == $past(
+      order_rob
+  ) && fr_cause == ($past(
+      order_store
+  ) ? FLUSH_STORE_LOAD : FLUSH_LOAD_LOAD))
+  else $error("chl_replay: flush request does not name the oldest candidate %h", $past(order_rob));
+
+  a_fr_source :
+  assert property (@(posedge clk) disable iff (!rst_n) request_new |-> $past(order_live))
+  else $error("chl_replay: flush request for %h raised without a candidate", fr_rob);
+
+  a_fr_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) !request_held && !order_live |=> !fr_valid)
+  else $error("chl_replay: flush request kept after a flush at or older than %h", $past(fr_rob));
+
+  a_fr_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_ev_flush_store_load == (request_new && fr_cause == FLUSH_STORE_LOAD) &&
+      rp_ev_flush_order == (request_new && fr_cause != FLUSH_STORE_LOAD))
+  else $error("chl_replay: flush events disagree with the flush request");
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {rp_lp0_pick, rp_lp1_pick, rp_lp0_s0_valid, rp_lp1_s0_valid, fr_valid}
+      {
+        rp_lp0_pick,
+        rp_lp1_pick,
+        rp_lp0_s0_valid,
+        rp_lp1_s0_valid,
+        fr_valid,
+        rp_ev_flush_store_load,
+        rp_ev_flush_order
+      }
   ))
   else $error("chl_replay: unknown value on a control output");
 
@@ -277,6 +367,10 @@ bind chl_replay chl_replay_chk #(
     .lq_wait_arg(lq_wait_arg),
     .lq_link_mask(lq_link_mask),
     .lq_older_addr_known(lq_older_addr_known),
+    .lq_sl_cand(lq_sl_cand),
+    .lq_ll_cand0(lq_ll_cand0),
+    .lq_ll_cand1(lq_ll_cand1),
+    .lq_rob(lq_rob),
     .sq_addr_ready(sq_addr_ready),
     .sq_data_ready(sq_data_ready),
     .sq_sd_fire(sq_sd_fire),
@@ -298,5 +392,5 @@ bind chl_replay chl_replay_chk #(
     .fr_cause(fr_cause),
     .rp_ev_flush_store_load(rp_ev_flush_store_load),
     .rp_ev_flush_order(rp_ev_flush_order),
-    .fl_rob(chl_lsq.fl_rob)
+    .fl_rob(fl_rob)
 );
