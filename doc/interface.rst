@@ -564,8 +564,8 @@ A load inside one line whose outcome is an L1D hit or a forward is written back 
      - Outcome
    * - address generation fault
      - written back with that exception, no L1D access
-   * - an older SQ op has no address yet (conservative mode)
-     - replay, ready when every older SQ op has its address
+   * - an older SQ op has no address yet, and CTRL.CONSERVATIVE is 1
+     - replay, ready when every older SQ op has its address. With the bit at 0 the search goes on as if that op did not exist
    * - the youngest older overlapping SQ op covers every byte, is a store and has its data
      - forward its bytes, whatever the L1D answers
    * - the same, data not yet transferred
@@ -601,7 +601,7 @@ Every load that retires returns, byte by byte, the value of the youngest store o
      - Loads flushed
      - Cause
    * - a store address transferred in cycle N overlaps a younger load that has passed S1, did not forward from a store at least as young as this one, and is not waiting to reissue
-     - the oldest such load, with ``fr_valid`` output no later than cycle N+3
+     - the oldest such load, with ``fr_valid`` output no later than cycle N+3 (N+4 when that load crosses a line and its first pass was in S1 in cycle N)
      - 0
    * - a load in S2 finds a younger load of the same line that has passed S1 and was marked by an invalidation or eviction
      - the oldest such load
@@ -610,7 +610,7 @@ Every load that retires returns, byte by byte, the value of the youngest store o
      - the oldest such load, with ``fr_valid`` output no later than the op's completion
      - 2
 
-A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. A reissue clears the mark. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
+A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. A load whose address generation faulted is never a candidate. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
 
 An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5. A misaligned LR, SC or AMO completes with an address-misaligned exception and no memory access.
 
@@ -665,7 +665,7 @@ Register map
      - CTRL
      - read/write
      - 0
-     - bit 0 CONSERVATIVE (1: a load waits until every older store address is known), bit 1 MDP_DISABLE (1: the predictor predicts nothing), bit 2 COALESCE_DISABLE (1: no merging in the store buffer)
+     - bit 0 CONSERVATIVE (1: a load waits until every older store address is known, 0: a load ignores older stores without an address and may be flushed later), bit 1 MDP_DISABLE (1: the predictor predicts nothing), bit 2 COALESCE_DISABLE (1: no merging in the store buffer)
    * - 0x04
      - MDP_CLEAR
      - read/write
