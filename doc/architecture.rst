@@ -95,6 +95,44 @@ A fill is an event, so the load pipe compares the fills of the load's S1, S2 and
 
 Each cycle the replay unit picks the two oldest ready loads, counting from the LQ head, and sends the oldest to pipe 0. The pick uses the events of the same cycle, so a load waiting for store data that is transferred in cycle M is read in M+1 and is in S1 in M+2. Pipe 0 always carries the oldest ready load and wins L1D bank conflicts, so the oldest load cannot starve. No pick is made in a flush cycle.
 
+Speculation and the reverse search
+----------------------------------
+
+With CTRL.CONSERVATIVE at 0 a load ignores older stores whose addresses are unknown, and the store address pipe catches every wrong guess:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - A0
+     - N
+     - store address transfer. The SQ entry's address and byte range are written at the end of the cycle, and the A1 registers are loaded
+   * - A1
+     - N+1
+     - reverse search of the LQ: loads younger than the store (its column of the snapshot masks) that have searched and whose halves overlap either half of the store
+   * - A2
+     - N+2
+     - drop loads that now wait to reissue, and loads whose forward source is a store at least as young as this one. The replay unit picks the oldest remaining load
+   * - A3
+     - N+3
+     - flush request output, and the earliest store completion
+
+A load's searched flag is set when its S1 is recorded and cleared when it enters a wait or is killed. A load in S1 in cycle N did not see the new address, and its record at the end of N makes it visible to A1 in N+1. A load in S1 in N+1 or later sees the address itself. The forward source is recorded at the end of S2 as a ROB position, so a store that has already committed is still compared correctly. A line-crossing load whose first pass was in S1 in cycle N learns its outcome one cycle later than other loads, so its candidate is held to A3 and its flush request goes out in N+4.
+
+The replay unit holds one flush request. A new candidate replaces it when it is older, and a flush at or older than the held position cancels it. The request has three sources, which are the A2 candidates and the load-load candidates of the two pipes.
+
+Coherence ordering
+------------------
+
+An invalidation or eviction transferred in cycle N is registered and, in N+1, marks every searched LQ entry on that line, in either half. A load in S2 compares its line with every younger entry of the LQ that is searched and marked, and the oldest match becomes a load-load candidate in the next cycle. Forwarded loads are marked like the others, because an older load of the same address may still read the new value from the L1D.
+
+Line-crossing accesses
+----------------------
+
+A load that crosses a line runs two passes on its own pipe in consecutive cycles, the first half in S0 in cycle N and the second in N+1, and writes back in N+5. The second line is the next line of the page, or line 0 of the page ``ppn2`` when the access crosses a page. The address port of that pipe is not ready in N+1. A reissue picked for the same S0 cycle is refused (bounced) and returns to the LQ as ready, because the picker cannot see the port's transfer in time. Each pass searches with its own half, and the halves merge in S3 of the second pass. When either half must wait, the whole load waits and both passes run again. A line-crossing store keeps one SQ entry with both halves and a split flag. The search matches either half, a load never forwards from it, and the store buffer receives one entry for each doubleword.
+
 Commit and store buffer
 -----------------------
 
