@@ -19,6 +19,10 @@ module chl_ldpipe (
     lq_rd_line,
     lq_rd_start,
     lq_rd_end,
+    lq_rd_split,
+    lq_rd_line2,
+    lq_rd_end2,
+    lp_s0_bounce,
     lp_s1_valid,
     lp_s1_search,
     lp_s1_idx,
@@ -27,6 +31,10 @@ module chl_ldpipe (
     lp_s1_end,
     lp_s1_mask,
     lp_s1_mask_lo,
+    lp_s1_split,
+    lp_s1_line2,
+    lp_s1_end2,
+    lp_s1_half,
     sq_s1_hit,
     sq_s1_hit_oh,
     sq_s1_unknown,
@@ -53,6 +61,7 @@ module chl_ldpipe (
     lp_s2_fwd_valid,
     lp_s2_fwd_sb,
     lp_s2_fwd_rob,
+    lp_s2_line,
     l1_rsp_valid,
     l1_rsp_status,
     l1_rsp_tag,
@@ -110,6 +119,10 @@ module chl_ldpipe (
   input [LINE_W-1:0] lq_rd_line;
   input [LINE_OFF_W-1:0] lq_rd_start;
   input [LINE_OFF_W-1:0] lq_rd_end;
+  input lq_rd_split;
+  input [LINE_W-1:0] lq_rd_line2;
+  input [LINE_OFF_W-1:0] lq_rd_end2;
+  output lp_s0_bounce;
 
   // s1 search
   output lp_s1_valid;
@@ -120,6 +133,10 @@ module chl_ldpipe (
   output [LINE_OFF_W-1:0] lp_s1_end;
   output [SQ_ENTRIES-1:0] lp_s1_mask;
   output [SQ_ENTRIES-1:0] lp_s1_mask_lo;
+  output lp_s1_split;
+  output [LINE_W-1:0] lp_s1_line2;
+  output [LINE_OFF_W-1:0] lp_s1_end2;
+  output lp_s1_half;
   input sq_s1_hit;
   input [SQ_ENTRIES-1:0] sq_s1_hit_oh;
   input sq_s1_unknown;
@@ -150,6 +167,7 @@ module chl_ldpipe (
   output lp_s2_fwd_valid;
   output lp_s2_fwd_sb;
   output [ROB_POS_W-1:0] lp_s2_fwd_rob;
+  output [LINE_W-1:0] lp_s2_line;
 
   // s3 response and outcome
   input l1_rsp_valid;
@@ -186,6 +204,9 @@ module chl_ldpipe (
   localparam HALF_W = 16;
   localparam WORD_W = 32;
   localparam FILL_SET_W = 1 << MSHR_TAG_W;
+  localparam LINE_IN_PAGE_W = PAGE_OFF_W - LINE_OFF_W;
+  localparam [LINE_IN_PAGE_W-1:0] NEXT_LINE = 1;
+  localparam [LINE_OFF_W-1:0] LINE_LAST = {LINE_OFF_W{1'b1}};
 
   // last byte offset of an access of each size
   function [LINE_OFF_W:0] size_span;
@@ -220,9 +241,14 @@ module chl_ldpipe (
   reg [LINE_OFF_W-1:0] lp_s1_end;
   reg [SQ_ENTRIES-1:0] lp_s1_mask;
   reg [SQ_ENTRIES-1:0] lp_s1_mask_lo;
+  reg lp_s1_split;
+  reg [LINE_W-1:0] lp_s1_line2;
+  reg [LINE_OFF_W-1:0] lp_s1_end2;
+  reg lp_s1_half;
   reg l1_req_valid;
   reg [PA_W-1:0] l1_req_addr;
   reg [SIZE_W-1:0] l1_req_size;
+  reg [LINE_W-1:0] lp_s2_line;
   reg wb_valid;
   reg [ROB_POS_W-1:0] wb_rob;
   reg [LQ_IDX_W-1:0] wb_idx;
@@ -231,21 +257,46 @@ module chl_ldpipe (
   reg [CAUSE_W-1:0] wb_cause;
 
   // s0 source select
+  // the second pass of a line-crossing load owns s0 in the cycle after the first pass, so a
+  // reissue picked for that cycle is bounced back to the lq
+  reg lp_s0_second;
   wire lp_s0_port = la_valid & la_ready;
-  wire lp_s0_take = rp_s0_valid | lp_s0_port;
+  wire lp_s0_take = lp_s0_second | rp_s0_valid | lp_s0_port;
   wire lp_s0_kill = fl_valid & ~rob_older(lq_rd_rob, fl_rob);
   wire lp_s0_valid = lp_s0_take & ~lp_s0_kill;
+  wire lp_s0_reissue = ~lp_s0_second & rp_s0_valid;
 
-  assign lp_s0_idx = rp_s0_valid ? rp_s0_idx : la_idx;
+  assign lp_s0_bounce = lp_s0_second & rp_s0_valid;
+  assign lp_s0_idx = lp_s0_second ? lp_s1_idx : rp_s0_valid ? rp_s0_idx : la_idx;
 
-  // s0 address and byte range
+  // s0 port address and its halves
   wire [SIZE_W-1:0] lp_s0_size = lq_rd_op[OP_SIZE_LSB+:SIZE_W];
-  wire lp_s0_fault = ~rp_s0_valid & la_fault;
-  wire [LINE_W-1:0] lp_s0_line = rp_s0_valid ? lq_rd_line : la_addr[PA_W-1:LINE_OFF_W];
-  wire [LINE_OFF_W-1:0] lp_s0_start = rp_s0_valid ? lq_rd_start : la_addr[LINE_OFF_W-1:0];
-  wire [LINE_OFF_W:0] lp_s0_last = {1'b0, lp_s0_start} + size_span(lp_s0_size);
-  wire lp_s0_cross = lp_s0_last[LINE_OFF_W];
-  wire [LINE_OFF_W-1:0] lp_s0_end = rp_s0_valid ? lq_rd_end : lp_s0_last[LINE_OFF_W-1:0];
+  wire lp_s0_fault = ~lp_s0_second & ~rp_s0_valid & la_fault;
+  wire [LINE_W-1:0] lp_s0_port_line = la_addr[PA_W-1:LINE_OFF_W];
+  wire [LINE_OFF_W-1:0] lp_s0_port_start = la_addr[LINE_OFF_W-1:0];
+  wire [LINE_OFF_W:0] lp_s0_port_last = {1'b0, lp_s0_port_start} + size_span(lp_s0_size);
+  wire lp_s0_port_cross = lp_s0_port_last[LINE_OFF_W];
+  wire [LINE_OFF_W-1:0] lp_s0_port_end = lp_s0_port_cross ? LINE_LAST : lp_s0_port_last[LINE_OFF_W-1:0];
+
+  // the next line stays in the page unless the first line is the last one of its page
+  wire [LINE_IN_PAGE_W-1:0] lp_s0_port_row = lp_s0_port_line[LINE_IN_PAGE_W-1:0];
+  wire [PPN_W-1:0] lp_s0_port_page2 = (&lp_s0_port_row) ? la_ppn2 :
+      lp_s0_port_line[LINE_W-1:LINE_IN_PAGE_W];
+  wire [LINE_W-1:0] lp_s0_port_line2 = {lp_s0_port_page2, lp_s0_port_row + NEXT_LINE};
+
+  // s0 address, range and halves of the load
+  wire lp_s0_first = lp_s0_reissue ? lq_rd_split : ~lp_s0_second & lp_s0_port_cross & ~la_fault;
+  wire lp_s0_split = lp_s0_second | lp_s0_first;
+  wire [LINE_W-1:0] lp_s0_line = lp_s0_second ? lp_s1_line2 :
+      rp_s0_valid ? lq_rd_line : lp_s0_port_line;
+  wire [LINE_OFF_W-1:0] lp_s0_start = lp_s0_second ? {LINE_OFF_W{1'b0}} :
+      rp_s0_valid ? lq_rd_start : lp_s0_port_start;
+  wire [LINE_OFF_W-1:0] lp_s0_end = lp_s0_second ? lp_s1_end2 :
+      rp_s0_valid ? lq_rd_end : lp_s0_port_end;
+  wire [LINE_W-1:0] lp_s0_line2 = lp_s0_second ? lp_s1_line2 :
+      rp_s0_valid ? lq_rd_line2 : lp_s0_port_line2;
+  wire [LINE_OFF_W-1:0] lp_s0_end2 = lp_s0_second ? lp_s1_end2 :
+      rp_s0_valid ? lq_rd_end2 : lp_s0_port_last[LINE_OFF_W-1:0];
 
   // s0 older stores below the load's own sq position
   reg [SQ_ENTRIES-1:0] lp_s0_below;
@@ -264,24 +315,31 @@ module chl_ldpipe (
   reg [SIZE_W-1:0] lp_s1_size;
   reg lp_s1_signed;
   reg lp_s1_fault;
-  reg lp_s1_cross;
+  reg lp_s1_conservative;
   reg [CAUSE_W-1:0] lp_s1_cause;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       la_ready <= 1'b0;
+      lp_s0_second <= 1'b0;
       lp_s1_valid <= 1'b0;
       lp_s1_search <= 1'b0;
       l1_req_valid <= 1'b0;
       lp_s1_fault <= 1'b0;
-      lp_s1_cross <= 1'b0;
+      lp_s1_split <= 1'b0;
+      lp_s1_half <= 1'b0;
+      lp_s1_conservative <= 1'b0;
     end else begin
-      la_ready <= ~rp_pick;
+      la_ready <= ~rp_pick & ~(lp_s0_take & lp_s0_first);
+      lp_s0_second <= lp_s0_valid & lp_s0_first;
       lp_s1_valid <= lp_s0_valid;
-      lp_s1_search <= lp_s0_valid & ~lp_s0_fault & ~lp_s0_cross;
-      l1_req_valid <= lp_s0_valid & ~lp_s0_fault & ~lp_s0_cross;
+      lp_s1_search <= lp_s0_valid & ~lp_s0_fault;
+      l1_req_valid <= lp_s0_valid & ~lp_s0_fault;
       lp_s1_fault <= lp_s0_fault;
-      lp_s1_cross <= lp_s0_cross;
+      lp_s1_split <= lp_s0_split;
+      lp_s1_half <= lp_s0_second;
+      // the second pass keeps the mode that its first pass was given
+      lp_s1_conservative <= lp_s0_second ? lp_s1_conservative : reg_conservative;
     end
   end
 
@@ -291,6 +349,8 @@ module chl_ldpipe (
     lp_s1_line <= lp_s0_line;
     lp_s1_start <= lp_s0_start;
     lp_s1_end <= lp_s0_end;
+    lp_s1_line2 <= lp_s0_line2;
+    lp_s1_end2 <= lp_s0_end2;
     lp_s1_mask <= lq_rd_mask;
     lp_s1_mask_lo <= lp_s0_mask_lo;
     lp_s1_size <= lp_s0_size;
@@ -321,7 +381,9 @@ module chl_ldpipe (
   reg lp_s2_valid;
   reg lp_s2_search;
   reg lp_s2_fault;
-  reg lp_s2_cross;
+  reg lp_s2_split;
+  reg lp_s2_half;
+  reg lp_s2_conservative;
   reg lp_s2_sq_hit;
   reg lp_s2_unknown;
   reg lp_s2_sb_hit;
@@ -344,7 +406,9 @@ module chl_ldpipe (
       lp_s2_valid <= 1'b0;
       lp_s2_search <= 1'b0;
       lp_s2_fault <= 1'b0;
-      lp_s2_cross <= 1'b0;
+      lp_s2_split <= 1'b0;
+      lp_s2_half <= 1'b0;
+      lp_s2_conservative <= 1'b0;
       lp_s2_sq_hit <= 1'b0;
       lp_s2_unknown <= 1'b0;
       lp_s2_sb_hit <= 1'b0;
@@ -356,7 +420,9 @@ module chl_ldpipe (
       lp_s2_valid <= lp_s1_valid & ~lp_s1_kill;
       lp_s2_search <= lp_s1_search & ~lp_s1_kill;
       lp_s2_fault <= lp_s1_fault;
-      lp_s2_cross <= lp_s1_cross;
+      lp_s2_split <= lp_s1_split;
+      lp_s2_half <= lp_s1_half;
+      lp_s2_conservative <= lp_s1_conservative;
       lp_s2_sq_hit <= sq_s1_hit;
       lp_s2_unknown <= sq_s1_unknown;
       lp_s2_sb_hit <= sb_s1_hit;
@@ -370,6 +436,7 @@ module chl_ldpipe (
   always @(posedge clk) begin
     lp_s2_idx <= lp_s1_idx;
     lp_s2_rob <= lp_s1_rob;
+    lp_s2_line <= lp_s1_line;
     lp_s2_start <= lp_s1_start;
     lp_s2_end <= lp_s1_end;
     lp_s2_size <= lp_s1_size;
@@ -378,6 +445,8 @@ module chl_ldpipe (
     lp_s2_bytes <= lp_s1_bytes;
     lp_s2_cause <= lp_s1_cause;
   end
+
+  wire lp_s2_first = lp_s2_split & ~lp_s2_half;
 
   // s2 store reads
   wire lp_s2_sq_take = lp_s2_search & lp_s2_sq_hit;
@@ -417,6 +486,8 @@ module chl_ldpipe (
   wire [DW_OFF_W-1:0] lp_s2_sq_shift = lp_s2_start[DW_OFF_W-1:0] - sq_s2_start[DW_OFF_W-1:0];
 
   // s2 outcome
+  // out of conservative mode an older store without an address is passed over, and the
+  // reverse search catches the load if that store turns out to overlap it
   reg lp_s2_exc;
   reg lp_s2_forward;
   reg lp_s2_fwd_from_sb;
@@ -431,9 +502,9 @@ module chl_ldpipe (
     lp_s2_cache = 1'b0;
     lp_s2_wait = WAIT_NONE;
     lp_s2_wait_arg = {WAIT_ARG_W{1'b0}};
-    if (lp_s2_fault | lp_s2_cross) begin
+    if (lp_s2_fault) begin
       lp_s2_exc = 1'b1;
-    end else if (lp_s2_unknown) begin
+    end else if (lp_s2_unknown && lp_s2_conservative) begin
       lp_s2_wait = WAIT_ADDR;
     end else if (lp_s2_sq_hit) begin
       lp_s2_wait_arg = lp_s2_sq_arg;
@@ -457,17 +528,29 @@ module chl_ldpipe (
     end
   end
 
+  // s2 forward source
+  // the second pass records the source of the whole load, which counts as forwarded only when
+  // both halves were, and then names the older of the two stores
+  reg lp_s3_forward;
+  reg lp_s3_fwd_sb;
+  reg [ROB_POS_W-1:0] lp_s3_fwd_rob;
+
+  wire lp_s2_both_fwd = ~lp_s2_half | lp_s3_forward;
+  wire lp_s2_any_sb = lp_s2_fwd_from_sb | (lp_s2_half & lp_s3_fwd_sb);
+  wire lp_s2_first_older = lp_s2_half & ~lp_s3_fwd_sb & rob_older(lp_s3_fwd_rob, sq_s2_rob);
+
   assign lp_s2_wr = lp_s2_valid;
-  assign lp_s2_fwd_valid = lp_s2_valid & lp_s2_forward;
-  assign lp_s2_fwd_sb = lp_s2_valid & lp_s2_fwd_from_sb;
-  assign lp_s2_fwd_rob = sq_s2_rob;
+  assign lp_s2_fwd_valid = lp_s2_valid & lp_s2_forward & lp_s2_both_fwd;
+  assign lp_s2_fwd_sb = lp_s2_fwd_valid & lp_s2_any_sb;
+  assign lp_s2_fwd_rob = lp_s2_first_older ? lp_s3_fwd_rob : sq_s2_rob;
 
   wire lp_s2_kill = fl_valid & ~rob_older(lp_s2_rob, fl_rob);
 
   // s2 to s3
+  // the first pass of a split load reports no outcome of its own
   reg lp_s3_valid;
+  reg lp_s3_half;
   reg lp_s3_exc;
-  reg lp_s3_forward;
   reg lp_s3_cache;
   reg lp_s3_accepted;
   reg [WAIT_W-1:0] lp_s3_early_wait;
@@ -480,21 +563,26 @@ module chl_ldpipe (
   reg [CAUSE_W-1:0] lp_s3_cause;
   reg [DATA_W-1:0] lp_s3_fwd_data;
   reg [DW_OFF_W-1:0] lp_s3_fwd_shift;
+  reg [DW_OFF_W-1:0] lp_s3_offset;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lp_s3_valid <= 1'b0;
+      lp_s3_half <= 1'b0;
       lp_s3_exc <= 1'b0;
       lp_s3_forward <= 1'b0;
+      lp_s3_fwd_sb <= 1'b0;
       lp_s3_cache <= 1'b0;
       lp_s3_accepted <= 1'b0;
       lp_s3_early_wait <= WAIT_NONE;
       lp_s3_early_arg <= {WAIT_ARG_W{1'b0}};
       lp_s3_fills <= {FILL_SET_W{1'b0}};
     end else begin
-      lp_s3_valid <= lp_s2_valid & ~lp_s2_kill;
+      lp_s3_valid <= lp_s2_valid & ~lp_s2_kill & ~lp_s2_first;
+      lp_s3_half <= lp_s2_half;
       lp_s3_exc <= lp_s2_exc;
       lp_s3_forward <= lp_s2_forward;
+      lp_s3_fwd_sb <= lp_s2_fwd_from_sb;
       lp_s3_cache <= lp_s2_cache;
       lp_s3_accepted <= lp_s2_accepted;
       lp_s3_early_wait <= lp_s2_wait;
@@ -508,9 +596,11 @@ module chl_ldpipe (
     lp_s3_rob <= lp_s2_rob;
     lp_s3_size <= lp_s2_size;
     lp_s3_signed <= lp_s2_signed;
-    lp_s3_cause <= lp_s2_fault ? lp_s2_cause : CAUSE_LOAD_MISALIGNED;
+    lp_s3_cause <= lp_s2_cause;
+    lp_s3_fwd_rob <= sq_s2_rob;
     lp_s3_fwd_data <= lp_s2_fwd_from_sb ? sb_s2_data : sq_s2_data;
     lp_s3_fwd_shift <= lp_s2_fwd_from_sb ? lp_s2_start[DW_OFF_W-1:0] : lp_s2_sq_shift;
+    lp_s3_offset <= lp_s2_start[DW_OFF_W-1:0];
   end
 
   // s3 l1d response
@@ -520,38 +610,97 @@ module chl_ldpipe (
   wire lp_s3_response = lp_s3_cache & lp_s3_accepted & l1_rsp_valid;
   wire lp_s3_hit = lp_s3_response & (l1_rsp_status == L1_HIT);
   wire lp_s3_error = lp_s3_response & (l1_rsp_status == L1_ERROR);
-  wire lp_s3_done = lp_s3_exc | lp_s3_forward | lp_s3_hit | lp_s3_error;
+  wire lp_s3_pass_done = lp_s3_exc | lp_s3_forward | lp_s3_hit | lp_s3_error;
 
-  reg [WAIT_W-1:0] lp_s3_wait;
-  reg [WAIT_ARG_W-1:0] lp_s3_wait_arg;
+  reg [WAIT_W-1:0] lp_s3_pass_wait;
+  reg [WAIT_ARG_W-1:0] lp_s3_pass_arg;
 
   // a load without a response was refused, so it is ready again at once
   always @(*) begin
-    lp_s3_wait = lp_s3_early_wait;
-    lp_s3_wait_arg = lp_s3_early_arg;
+    lp_s3_pass_wait = lp_s3_early_wait;
+    lp_s3_pass_arg  = lp_s3_early_arg;
     if (lp_s3_cache) begin
-      lp_s3_wait = WAIT_NONE;
-      lp_s3_wait_arg = {WAIT_ARG_W{1'b0}};
+      lp_s3_pass_wait = WAIT_NONE;
+      lp_s3_pass_arg  = {WAIT_ARG_W{1'b0}};
       if (lp_s3_response && (l1_rsp_status == L1_MISS)) begin
-        lp_s3_wait_arg[MSHR_TAG_W-1:0] = l1_rsp_tag;
+        lp_s3_pass_arg[MSHR_TAG_W-1:0] = l1_rsp_tag;
         if (!lp_s3_fills_seen[l1_rsp_tag]) begin
-          lp_s3_wait = WAIT_FILL;
+          lp_s3_pass_wait = WAIT_FILL;
         end
       end
       if (lp_s3_response && (l1_rsp_status == L1_MISS_NO_MSHR) && ~|lp_s3_fills_seen) begin
-        lp_s3_wait = WAIT_ANY_FILL;
+        lp_s3_pass_wait = WAIT_ANY_FILL;
       end
     end
-    if (lp_s3_done) begin
-      lp_s3_wait = WAIT_NONE;
-      lp_s3_wait_arg = {WAIT_ARG_W{1'b0}};
+    if (lp_s3_pass_done) begin
+      lp_s3_pass_wait = WAIT_NONE;
+      lp_s3_pass_arg  = {WAIT_ARG_W{1'b0}};
     end
   end
 
-  // s3 align and extend
+  // s3 data of this pass, with byte 0 at the first byte of its half
   wire [DATA_W-1:0] lp_s3_fwd_aligned = lp_s3_fwd_data >> {lp_s3_fwd_shift, 3'b000};
-  wire [DATA_W-1:0] lp_s3_raw = lp_s3_forward ? lp_s3_fwd_aligned : l1_rsp_data;
-  reg  [DATA_W-1:0] lp_s3_data;
+  wire [DATA_W-1:0] lp_s3_pass_data = lp_s3_forward ? lp_s3_fwd_aligned : l1_rsp_data;
+
+  // bytes of the first half, kept when it is held for the second pass
+  wire [DW_OFF_W-1:0] lp_s3_count = {DW_OFF_W{1'b0}} - lp_s3_offset;
+  reg [DATA_W-1:0] lp_s3_keep;
+  integer keep_byte;
+
+  always @(*) begin
+    for (keep_byte = 0; keep_byte < DW_BYTES; keep_byte = keep_byte + 1) begin
+      lp_s3_keep[keep_byte*BYTE_W+:BYTE_W] = {BYTE_W{keep_byte[DW_OFF_W-1:0] < lp_s3_count}};
+    end
+  end
+
+  // first half held for one cycle
+  reg lp_first_done;
+  reg lp_first_exc;
+  reg lp_first_forward;
+  reg [WAIT_W-1:0] lp_first_wait;
+  reg [WAIT_ARG_W-1:0] lp_first_arg;
+  reg [DATA_W-1:0] lp_first_data;
+  reg [DW_OFF_W-1:0] lp_first_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_first_done <= 1'b0;
+      lp_first_exc <= 1'b0;
+      lp_first_forward <= 1'b0;
+      lp_first_wait <= WAIT_NONE;
+      lp_first_arg <= {WAIT_ARG_W{1'b0}};
+    end else begin
+      lp_first_done <= lp_s3_pass_done;
+      lp_first_exc <= lp_s3_exc | lp_s3_error;
+      lp_first_forward <= lp_s3_forward;
+      lp_first_wait <= lp_s3_pass_wait;
+      lp_first_arg <= lp_s3_pass_arg;
+    end
+  end
+
+  always @(posedge clk) begin
+    lp_first_data  <= lp_s3_pass_data & lp_s3_keep;
+    lp_first_count <= lp_s3_count;
+  end
+
+  // s3 outcome of the load
+  // a held fill wait also takes the fill of this cycle, which the replay unit would not see
+  wire lp_first_fill_now = fill_valid & ((lp_first_wait == WAIT_ANY_FILL) ||
+      ((lp_first_wait == WAIT_FILL) && (fill_tag == lp_first_arg[MSHR_TAG_W-1:0])));
+  wire lp_first_waits = lp_s3_half & ~lp_first_done;
+
+  assign lp_s3_done = lp_s3_pass_done & ~lp_first_waits;
+  assign lp_s3_wait = !lp_first_waits ? lp_s3_pass_wait : lp_first_fill_now ? WAIT_NONE :
+      lp_first_wait;
+  assign lp_s3_wait_arg = lp_first_waits ? lp_first_arg : lp_s3_pass_arg;
+
+  wire lp_s3_load_exc = lp_s3_exc | lp_s3_error | (lp_s3_half & lp_first_exc);
+  wire lp_s3_load_forward = lp_s3_forward | (lp_s3_half & lp_first_forward);
+
+  // s3 join and extend
+  wire [DATA_W-1:0] lp_s3_joined = lp_first_data | (lp_s3_pass_data << {lp_first_count, 3'b000});
+  wire [DATA_W-1:0] lp_s3_raw = lp_s3_half ? lp_s3_joined : lp_s3_pass_data;
+  reg [DATA_W-1:0] lp_s3_data;
 
   always @(*) begin
     case (lp_s3_size)
@@ -575,7 +724,7 @@ module chl_ldpipe (
   wire lp_s3_live = lp_s3_valid & ~lp_s3_kill;
 
   // s3 to the lq and the counters
-  assign lp_ev_forward = lp_s3_live & lp_s3_forward;
+  assign lp_ev_forward = lp_s3_live & lp_s3_done & lp_s3_load_forward;
   assign lp_ev_replay = lp_s3_live & ~lp_s3_done;
   assign lp_ev_wait = lp_s3_wait;
 
@@ -586,7 +735,7 @@ module chl_ldpipe (
       wb_exc   <= 1'b0;
     end else begin
       wb_valid <= lp_s3_live & lp_s3_done;
-      wb_exc   <= lp_s3_exc | lp_s3_error;
+      wb_exc   <= lp_s3_load_exc;
     end
   end
 
