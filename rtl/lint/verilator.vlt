@@ -3,14 +3,8 @@
 // every unit includes the whole constant set and uses part of it
 lint_off -rule UNUSEDPARAM -file "*/include/chl_defs.vh" -match "*"
 
-// coherence requests are accepted but marking is not built yet
+// both kinds of coherence request mark the same way
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'coh_*"
-
-// second-page numbers serve line-crossing accesses, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/chl_ldpipe.v" -match "*'la_ppn2'*"
-
-// every load waits on an unknown older address until speculation is built
-lint_off -rule UNUSEDSIGNAL -file "*/chl_ldpipe.v" -match "*'reg_conservative'*"
 
 // the forward source, passed-S1 flag and PC index feed the reverse search and the predictor
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'lq_pcidx'*"
