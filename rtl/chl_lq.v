@@ -407,9 +407,12 @@ module chl_lq (
       wire hit_a1 = sq_a1_valid & valid & searched & |(mask & lq_store_oh_a1) & overlap_a1;
 
       // a2 filter, where a load that s3 sends back to wait in this cycle counts as waiting,
-      // because its reissue searches the store queue again
+      // because its reissue searches the store queue again. A flush in this cycle is left to the
+      // replay, which drops the oldest candidate when it is killed, to keep fl_rob off this path
       wire forward_younger = fwd_valid & ~fwd_sb & ~rob_older(fwd_rob, lq_store_rob_a2);
-      wire settled = valid & ~kill & ~waiting & ~wait_0 & ~wait_1;
+      wire to_wait_0 = lp0_s3_valid & (lp0_s3_idx == ENTRY) & ~lp0_s3_done;
+      wire to_wait_1 = lp1_s3_valid & (lp1_s3_idx == ENTRY) & ~lp1_s3_done;
+      wire settled = valid & ~waiting & ~to_wait_0 & ~to_wait_1;
 
       // coherence mark and load-load check
       wire coh_hit = lq_coh_seen & searched & ((line == lq_coh_line) | (split & (line2 == lq_coh_line)));

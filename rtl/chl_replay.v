@@ -88,8 +88,6 @@ module chl_replay (
 
   `include "chl_age.vh"
 
-  localparam FILL_TAGS = 1 << MSHR_TAG_W;
-
   reg rp_lp0_s0_valid;
   reg [LQ_IDX_W-1:0] rp_lp0_s0_idx;
   reg rp_lp1_s0_valid;
@@ -99,11 +97,6 @@ module chl_replay (
   reg [FLUSH_CAUSE_W-1:0] fr_cause;
   reg rp_ev_flush_store_load;
   reg rp_ev_flush_order;
-
-  // store data arriving this cycle counts as ready
-  wire [SQ_ENTRIES-1:0] rp_sd_arrival = {{(SQ_ENTRIES - 1) {1'b0}}, sq_sd_fire} << sd_idx;
-  wire [SQ_ENTRIES-1:0] rp_data_avail = sq_data_ready | rp_sd_arrival;
-  wire [FILL_TAGS-1:0] rp_fill_arrival = {{(FILL_TAGS - 1) {1'b0}}, fill_valid} << fill_tag;
 
   // readiness per entry
   wire [LQ_ENTRIES-1:0] rp_ready;
@@ -133,12 +126,17 @@ module chl_replay (
       wire unlinked = ~lq_link_mask[e];
       reg met;
 
-      assign rp_fill_match[e] = ((kind == WAIT_FILL) & rp_fill_arrival[tag]) |
+      // store data and fills arriving this cycle are compared per entry, which keeps the index
+      // decode and its wide mux off the pick path
+      wire data_ready = sq_data_ready[store] | (sq_sd_fire & (sd_idx == store));
+      wire fill_arrival = fill_valid & (fill_tag == tag);
+
+      assign rp_fill_match[e] = ((kind == WAIT_FILL) & fill_arrival) |
                                 ((kind == WAIT_ANY_FILL) & fill_valid);
 
       always @(*) begin
         case (kind)
-          WAIT_DATA: met = rp_data_avail[store] | unlinked;
+          WAIT_DATA: met = data_ready | unlinked;
           WAIT_COMMIT: met = unlinked;
           WAIT_DRAIN: met = ~sb_valid[buffer];
           WAIT_ADDR: met = lq_older_addr_known[e];
