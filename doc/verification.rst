@@ -16,19 +16,19 @@ Testbench
    * - ROB, dispatch and scoreboard
      - ``tb_rob``
      - dispatch, commit, flush, ``rob_head``
-     - builds the program, dispatches groups of up to two loads and two SQ ops in program order, commits up to two loads and two SQ ops a cycle after their results, flushes, answers flush requests, and checks every transfer it sees
+     - builds the program, dispatches groups of up to two loads and two SQ ops in program order, commits up to two loads and two SQ ops a cycle after their results, flushes for its own reasons and on request, and checks every transfer it sees
    * - Address generation
      - ``tb_agu``
      - ``la0``, ``la1``, ``sa``, ``sd``
-     - sends each load address on either port and each store address and data independently, each a chosen number of cycles after dispatch, holding valid until the transfer
+     - sends each load address on either port and each store address and data independently, each a chosen number of cycles after dispatch, holding valid until the transfer. ``ppn2`` is the page of the last byte, or the page that the program maps there
    * - L1D
      - ``tb_l1d``
      - L1D load ports, fill, store lanes, atomic port
-     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, and applies drained stores
+     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts
    * - Coherence source
      - ``tb_coh``
      - ``coh``
-     - invalidates or evicts random lines of the program, never a line with a miss outstanding
+     - invalidates or evicts random lines of the program, never a line with a miss outstanding, or a line that a test names
    * - Register port
      - ``tb`` (tasks)
      - ``reg``
@@ -45,16 +45,23 @@ Programs
 
 A program is a list of loads and stores in program order. Random programs draw the kind, the size (byte to doubleword), the sign and a line from a pool of 3 to 16 lines. Pool lines come in groups that differ only in bit 49, or in one random bit between 10 and 48, of the line address, so a compare of part of the address would forward wrongly. Accesses are naturally aligned unless a test asks for accesses misaligned inside a line or crossing a line. Store data is a full 64-bit register value, and only its low bytes are stored. The fields of the op word that a load or store does not use (aq, rl, fence sets, AMO function, and the sign bit of a store) are random. ROB positions advance by one or, in 30% of ops, by one to three more, which stands for other instructions between memory ops. At most 256 positions are in flight. PCs come from a pool of 64.
 
-Two small pools of lines are kept apart. Error lines, on which every L1D access reports an error, are only read. A forward from a store would hide the error, so the expected outcome of a load from an error line is always cause 5. A non-aliasing program takes a new line for every op.
+Three small pools of lines are kept apart. Error lines, on which every L1D access reports an error, are only read. A forward from a store would hide the error, so the expected outcome of a load touching an error line is always cause 5. Remote lines are only read by the program and written by other harts (below). A non-aliasing program takes a new line for every op.
+
+The speculative random tests other than ``rand_nonalias_spec`` and ``rand_remote_spec`` add three lines around a page boundary: the last line of a page, the first line of the next page, and the first line of a third page. A line-crossing access that starts in the last line maps its second half to the third page (through ``ppn2``) in 60% of cases and to the next page otherwise, so second halves alias with plain accesses of both pages. A quarter of their stores get their address 4 to 24 cycles later than drawn, so that younger loads run ahead of them.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
-The reference model is a memory image written in program order at commit. When a store commits its bytes enter the image, and the doublewords it touches (one or two) join the list of expected drains. When a load commits, its written-back value must equal the bytes of the image at its address, sign- or zero-extended as its op says. After a reset the image is copied from the L1D model, because stores still in the store buffer are lost.
+The reference model is a memory image written in program order at commit. Every byte of an access has its own physical address: the bytes in the first page follow ``addr``, and the bytes past the page boundary lie in page ``ppn2`` at the same page offset. When a store commits its bytes enter the image, and the doublewords it touches (one or two, in byte order) join the list of expected drains. When a load commits, its written-back value must equal the bytes of the image at its addresses, sign- or zero-extended as its op says. After a reset the image is copied from the L1D model, because stores still in the store buffer are lost.
 
-An op that completes with an exception is not committed. When it reaches the ROB head its cause is checked and the ROB flushes from its position. The expected cause is the injected one for an address generation fault, 4 or 6 for a line-crossing access, and 5 for a load from an error line, in that order of priority. The op then leaves the program and the younger ops are dispatched again.
+An op that completes with an exception is not committed. When it reaches the ROB head its cause is checked and the ROB flushes from its position. The expected cause is the injected one for an address generation fault and 5 for a load that touches an error line, in that order of priority. Line-crossing accesses execute and take no exception. The op then leaves the program and the younger ops are dispatched again.
 
-Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request (``fr_valid``) is answered by a flush at ``fr_rob`` one to four cycles later, and no op at or younger than ``fr_rob`` is committed meanwhile.
+Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
+
+Remote writes
+~~~~~~~~~~~~~
+
+Each byte of a remote line holds its initial image value XOR the version number of the line, which starts at 0. An invalidation of a remote line raises the version by one, up to 255, and rewrites the whole line in the L1D model at the end of the transfer cycle, so requests accepted in that cycle read the old version and later ones miss. An eviction leaves the value. A load of a remote line is not compared with the image, since its value depends on when it performed. Its bytes must decode to one version, no newer than the line's current version and no older than the version at its dispatch, and for each byte address the versions that committed loads return must never decrease in program order. Directed tests can also name one doubleword of any line and a new value for it, written with the next invalidation of that line.
 
 Checks
 ------
@@ -65,11 +72,11 @@ Checks
    * - Check
      - Rule
    * - load value
-     - equal to the reference image at commit
+     - equal to the reference image at commit, or for a remote line a version as described above, and for a trace equal to the value of the reference simulator as well
    * - exception
      - present exactly when expected, with the expected cause
    * - writeback
-     - names a live load by LQ index and ROB position, once per dispatch, no earlier than 4 cycles after its address, never before the address
+     - names a live load by LQ index and ROB position, once per dispatch, no earlier than 4 cycles after its address (5 for a line-crossing load without a fault), never before the address
    * - completion
      - names a live store, once per dispatch, after its address, after its data unless it takes an exception at its address, with data 0 when it has no exception
    * - drain stream
@@ -80,8 +87,16 @@ Checks
      - a load inside one line, with no address fault, whose older stores all had their addresses by its address cycle N, is written back on its own pipe in N+4 when either no older store or store buffer entry overlaps it and its L1D request in N+1 was accepted and hit, or the youngest overlapping older store covers it and had its data by N+1 (in the SQ), or the youngest overlapping store buffer entry covers it
    * - S1 request
      - such a load without an overlapping store makes an L1D request of its own address and size in N+1
+   * - store resolved past a load
+     - a store address transferred in cycle N passes a younger load when they share a byte that the load read in a pass whose S1 was in cycle N or earlier, and no store between them in program order that also shares a byte with the load had its address before that S1. The final S1 of a load written back in cycle W is W-3, and W-4 for the first half of a line-crossing load
+   * - flush request deadline
+     - when a store address of cycle N passes a load that is live and written back by N+3, ``fr_valid`` is high in N+3 with ``fr_rob`` at or older than the oldest such load. A line-crossing load whose first pass was in S1 in cycle N is written back in N+4, and the request must then name it or an older load in N+4
+   * - committed loads
+     - no load commits that a store address passed, whatever its value
+   * - flush request
+     - cause 0 or 1 only, since no fence or atomic is dispatched
    * - conservative mode
-     - no store-load flush request for a load that entered S1 after CONSERVATIVE was written
+     - no store-load flush request for a load that entered S1 after CONSERVATIVE was written as 1
    * - counters
      - LOADS and STORES equal the loads and stores committed since reset
    * - empty queues
@@ -103,9 +118,11 @@ Checks
    * - addresses and data
      - a load address only for a live entry without one, a store address only for a live store, SC, AMO or LR without one, store data only for a live store, SC or AMO without it
    * - results
-     - writebacks for live loads not yet written back, one load on one pipe. Completions for live SQ ops not yet completed, after the address and the data (the address alone for a completion with an exception), no earlier than 3 cycles after the address and, without an exception, 2 after the data, and the older on ``cpl0``
+     - writebacks for live loads not yet written back, no earlier than 4 cycles (5 for a line-crossing load) after the address of the same dispatch, one load on one pipe. Completions for live SQ ops not yet completed, after the address and the data (the address alone for a completion with an exception), no earlier than 3 cycles after the address and, without an exception, 2 after the data, and the older on ``cpl0``
    * - flush request
-     - ``fr_rob`` names a live load. The request stays until a flush at or older than ``fr_rob``, and moves only to an older load
+     - ``fr_rob`` names a live load that has its address, and ``fr_cause`` is not 3. The request stays until a flush at or older than ``fr_rob``, moves only to an older load, and in the cycle after such a flush is low or names another load
+   * - flush of every entry
+     - after a flush that leaves no entry except the ones committing in that cycle, the next cycle has no writeback, completion or flush request, and ``dp_ready`` is high
    * - core rules
      - commits only of loads written back and SQ ops completed (stores without exception), no flush at or older than a committing op, no flush of an SC or AMO at the ROB head that did not complete with an exception
    * - store buffer
@@ -122,7 +139,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE set (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. ``regs`` skips the counter check because it writes the counters.
+Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built run in conservative mode, and every other test in speculative mode (CONSERVATIVE = 0, the reset value). The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -147,8 +164,12 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
      - one load linked to a store whose data comes in cycle M. Checks its S1 (L1D request) in M+2 and its writeback in M+5, and prints them
    * - ``latency_contended``
      - eight loads linked to one store. Checks the two oldest in S1 in M+2, writeback 3 cycles after S1, at most two reissues a cycle, oldest first, and prints the distribution
+   * - ``latency_line_crossing``
+     - four line-crossing loads (8 bytes at offset 60 and 57, 4 at 62, 2 at 63) on both pipes, both lines present. Each must be written back in N+5 and request its first line in N+1 and its second line in N+2 on its own pipe. Prints ``latency: line-crossing N cycles``
+   * - ``latency_flush_request``
+     - a load runs ahead of an older store of its address and completes, then the store address comes in cycle N. Four rounds with different sizes, the last with two such loads, of which the older must be named first. The store-load request must come by N+3, and ``flush request: N cycles after the store address`` is printed for each round. FLUSH_STORE_LOAD must then read 4 and FLUSH_ORDER 0
    * - ``throughput``
-     - 100,000 naturally aligned, non-aliasing ops, two loads and one store in each group of three, all L1D accesses hitting. Prints the share of two-load, one-store address slots used between the first and the last address transfer, and checks at least 95%
+     - 100,000 naturally aligned, non-aliasing ops, two loads and one store in each group of three, all L1D accesses hitting, in speculative mode. Prints the share of two-load, one-store address slots used between the first and the last address transfer, and checks at least 95%
    * - ``review_commit_snapshot``
      - a store commits in the cycle a load is allocated, the SQ tail comes round to that store's entry, and a younger store of the same address lands in it, with its data (round 1) and without it (round 2). The load must return the committed value and must not wait for the younger store
    * - ``review_wake_data_s1`` to ``_s3``
@@ -159,6 +180,12 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
      - a load linked to store data is queued behind up to 24 older loads woken by the same data while the store commits and its SQ entry goes to a younger store without data. The load must complete with the committed value
    * - ``review_group_split``
      - the SQ tail is at 10 and SQ 9 holds an older store of x=1. One group holds a store of x=2 and a younger load of x, which must return 2. A second round does the same across the SQ wrap
+   * - ``review_forward_source``
+     - load L forwards from store X while an older-than-L, younger-than-X store Y of the same address has no address. X commits (and drains, or in round 2 stays in the store buffer), then Y's address comes in cycle N. L must be named by a store-load request by N+3 and must return Y's data
+   * - ``review_forward_marked``
+     - the younger of two loads of one address forwards from an older store, the store commits and drains, an invalidation writes a new value into the doubleword, and the older load then reads it from the L1D. The younger load must be named by a load-load request and both must return the new value. Round 2 uses a word inside the doubleword for the younger load
+   * - ``review_split_load``
+     - an 8-byte load at line offset 60 completes in 5 cycles while an older store to its first line (a word at 60, or a doubleword at 56) or to its second line (a word at 0) has no address. When the store address comes in cycle N the load must be named by a store-load request by N+3
    * - ``flush_then_dispatch``
      - 30 flushes at the oldest, the youngest and random positions of a running program, with a group offered in the next cycle. When ``dp_ready`` is high then, the flushed op must be allocated again in that cycle
    * - ``drain_two_lanes``
@@ -167,16 +194,26 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
      - six loads wait for one fill. All must complete, the two oldest with S1 no later than 3 cycles after the fill, oldest first
    * - ``meet_data_in_s2``
      - store data arrives in the S2 cycle of a linked load (cycle N). The wait is recorded at the end of S3, so the reissue must be in S1 in N+4 and written back in N+7
+   * - ``flush_linked_store``
+     - a load waits for the data of an older store and a flush kills the store. In round 1 both come back, the data is still held, and the load must wait again and complete with the store's data once it comes. In round 2 they are replaced by a store without data and a load of another address in the same SQ and LQ entries, and that load must complete within 40 cycles while the data is held
+   * - ``meet_store_addr``
+     - a store address comes in the S0 or the S1 cycle (N) of a younger load of its address, on either pipe, with the store data already present. Two more rounds use an 8-byte load at line offset 60 and a store address in the S1 cycle of its first pass, with the store in the first line or in the second. The load must either be named by a store-load request by N+3 (N+4 for the line-crossing load and a store in its first line) or have returned its committed value in its first writeback
+   * - ``order_invalidate``
+     - the younger of two loads of one remote line performs, an invalidation with a remote write (round 1), an eviction (round 2) or an invalidation with the loads on two doublewords of the line (round 3) follows, and the older load then performs. The younger load must be named by a load-load request and must commit the line's latest version
+   * - ``page_crossing``
+     - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``
      - a group whose ROB positions cross 511 to 0, and another crossing 255 to 256, holding older and younger stores and loads of two addresses, then flushes at the wrapped position and before it, then 1,500 random ops starting at position 500
-   * - ``line_crossing_exception``
-     - loads and stores that cross a line complete with cause 4 or 6, make no L1D request and drain nothing, among misaligned accesses inside a line that must succeed
+   * - ``line_crossing``
+     - loads and stores that cross a line, with the second line present (rounds 1 and 3) or absent (round 2), among misaligned accesses inside a line, and loads of both lines of the crossing stores after them. No access may take an exception, every value and drain must match the reference model, and each crossing load must request the L1D at its own address and at the start of its second line
    * - ``exceptions``
      - address generation faults on loads and stores with various causes, and loads of error lines (present and absent), which complete with cause 5
    * - ``regs``
      - reset values, BUILD, writes and reads of CTRL, MDP_CLEAR and every counter, unmapped offsets, then LOADS, STORES and FORWARDS after five forwarded loads, LOADS wrapping from 0xFFFF_FFFF, and one replay of each kind (REPLAY_MISS, REPLAY_ADDR, REPLAY_DATA and REPLAY_BANK exactly 1, REPLAY_OVERLAP 1 or 2), with both flush counters 0
    * - ``reset_traffic``
      - three times, reset asserted at a random point of a cycle in the middle of random traffic with misses, flushes and invalidations. In the first cycle after reset a dispatch group, an invalidation and a register read are offered and must be taken, and a new program runs to its end checks
+
+``line_crossing`` replaces ``line_crossing_exception``, which expected line-crossing accesses to complete with an address-misaligned exception. The specification now executes them as two halves, so that expectation no longer holds.
 
 .. list-table:: Random tests
    :header-rows: 1
@@ -195,8 +232,19 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
      - as ``rand_mixed`` with no line-crossing access
    * - ``rand_nonalias``
      - 4,000 non-aliasing ops with every access hitting
+   * - ``rand_*_spec``
+     - the same programs in speculative mode. Except ``rand_nonalias_spec`` they add the page-boundary lines and late store addresses, and except ``rand_basic_spec`` and ``rand_nonalias_spec`` two remote lines that take 15% of the loads
+   * - ``rand_remote_spec``
+     - 2,500 ops on 3 to 6 lines and two remote lines that take half of the loads, an invalidation or eviction in 6% of cycles (half of them on remote lines), late store addresses, a flush in 0.4% of cycles and flush requests answered 0 to 6 cycles late. At least 10 remote writes and 500 remote loads must occur
+   * - ``spike_list``, ``spike_memmove``, ``spike_mixed``, ``spike_recurse``
+     - the memory operations of a program traced by the reference simulator (see below), in speculative mode with the timing of the random tests, an invalidation or eviction of a traced line in 1% of cycles and a flush in 0.2%. Every committed load must return the trace's value, and every load of the trace must commit
 
-Each random test also draws its load share, idle rates, address and data delays, MSHR count, fill latency and backpressure from the seed. The list runs the random tests on several seeds, ``smoke``, ``rand_inline`` and ``rand_mixed`` from random initial state (flag ``randinit``), and a set of random and directed tests in the reduced build (flag ``reduced``), where ``review_group_split`` uses SQ 2 for the tail.
+Each random test also draws its load share, idle rates, address and data delays, MSHR count, fill latency and backpressure from the seed. The list runs the random tests on several seeds, ``smoke``, ``rand_inline``, ``rand_mixed`` and ``rand_mixed_spec`` from random initial state (flag ``randinit``), and a set of random and directed tests in the reduced build (flag ``reduced``), where ``review_group_split`` uses SQ 2 for the tail.
+
+Reference-simulator traces
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The programs in ``dv/tests/cases/spike`` (overlapping memory moves, list walks, recursion with stack spills, and a mix of load and store sizes) were compiled and run in the reference simulator, and each trace lists their memory operations in program order. After two comment lines, ``M addr dw`` lines give the initial doublewords, then ``L addr size s|u value pc`` and ``S addr size data pc`` lines give the loads and stores. The test loads the ``M`` lines into the L1D model and the reference image, and dispatches the operations as one program with the traced PCs, keeping up to 512 ops ahead of the oldest one. The trace is found beside the testbench sources through ``__FILE__``, and ``+TRACE=path`` reads another file.
 
 Measurements
 ------------
@@ -219,7 +267,13 @@ Measurements
    * - issue of several linked loads
      - ``latency_contended``
      - ``latency: contended wake``, S1 and writeback cycle of each load after the data
-   * - throughput
+   * - line-crossing load
+     - ``latency_line_crossing``
+     - ``latency: line-crossing N cycles``
+   * - flush request after a store address (target 2)
+     - ``latency_flush_request``
+     - ``flush request: N cycles after the store address``, one line for each round
+   * - throughput (target 3)
      - ``throughput``
      - ``throughput: P% of two-load, one-store slots``
    * - latency under random traffic
@@ -229,17 +283,22 @@ Measurements
 Cover points
 ------------
 
-The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, and an invalidation. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles and double writebacks. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
+The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, and a flush that removes every entry. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
 
 Readings of the specification
 -----------------------------
 
 The testbench takes these readings where the specification leaves room.
 
-- An address generation fault outranks a line crossing, which outranks an L1D error.
+- An address generation fault outranks an L1D error.
 - A store whose address faulted still receives its data, and its completion does not wait for it.
 - Writebacks and completions output in a flush cycle are dropped when they name a killed op and checked when they name a surviving one.
 - CTRL bits 31 to 3 are written as 0 and not checked.
+- The ROB may answer a flush request in the cycle in which ``fr_valid`` rises.
+- The two passes of a line-crossing load are in consecutive cycles on its pipe, including after a reissue, so a load written back in cycle W searched its first half in W-4 and its second half in W-3.
+- A line-crossing load keeps one forward source. A store between the resolving store and the load that shares any byte with the load and was known at the load's search exempts the load, although it may cover only one half.
+- A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
+- The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
 
 Known issues among the tests
 ----------------------------
@@ -250,7 +309,7 @@ Known issues among the tests
    * - Test
      - Reason
    * - ``reset_traffic``
-     - passes its own checks, but on some seeds in the simulator the load pipe checker's response-timing assertion compares with a request accepted before a reset in the middle of traffic, whose response the reset L1D does not send, so the run ends with an error
+     - passes its own checks, but on some seeds the load pipe checker's response-timing assertion compares with a request accepted before a reset in the middle of traffic, whose response the reset L1D does not send, so the run ends with an error
 
 Not built yet
 -------------
@@ -262,17 +321,11 @@ These tests belong to parts that are not built and stand here as the plan for th
 
    * - Feature
      - Planned tests
-   * - speculative loads and the reverse search
-     - random programs with CONSERVATIVE = 0 and late store addresses, the flush request within 3 cycles of a resolving store address (target 2), a store resolving in the same cycle as the S1 of a younger load of its address, and the forward-source case of the design review (a load forwards from X, X commits, an older store Y to the same address resolves)
-   * - invalidation marking and load-load order
-     - the design review case of a forwarded younger load and a remote write, the ``fence w,r`` store-buffering litmus on two harts driven by the coherence source, same-address loads with remote writes of rising versions
    * - predictor
      - the aliasing loop of target 4, a predicted load with its address in the cycle after dispatch, dispatch right after training, MDP_CLEAR and PRED_WAIT
    * - LR, SC, AMOs and fences
-     - the atomic port model with reservations, SC failing after an invalidation, AMO and SC at the ROB head with the flush rule, LR acquire, fences with every predecessor and successor set
+     - the atomic port model with reservations, SC failing after an invalidation, AMO and SC at the ROB head with the flush rule, LR acquire, fences with every predecessor and successor set, the acquire flush request, the ``fence w,r`` store-buffering litmus on two harts driven by the coherence source, and a load after an acquire seeing a version no older than the one current when the acquire completed
    * - coalescing
      - a drain check that accepts merged entries, random programs with COALESCE_DISABLE = 0
-   * - line-crossing accesses
-     - two-pass loads written back in 5 cycles, the 8-byte load at line offset 60 of the design review, page-crossing accesses with a different ``ppn2``
    * - control changes
      - a CTRL write in the middle of traffic, which applies to loads entering S1 after it

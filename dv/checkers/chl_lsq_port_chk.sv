@@ -300,6 +300,9 @@ module chl_lsq_port_chk (
   reg [ROB_POS_W-1:0] lq_rob[LQ_ENTRIES];
   reg lq_addr[LQ_ENTRIES];
   reg lq_wb[LQ_ENTRIES];
+  reg [SIZE_W-1:0] lq_size[LQ_ENTRIES];
+  reg lq_split[LQ_ENTRIES];
+  integer lq_t_addr[LQ_ENTRIES];
   reg sq_live[SQ_ENTRIES];
   reg [ROB_POS_W-1:0] sq_rob[SQ_ENTRIES];
   reg [KIND_W-1:0] sq_kind[SQ_ENTRIES];
@@ -339,16 +342,22 @@ module chl_lsq_port_chk (
     end
   endfunction
 
+  // a live load that has its address, so a killed load that came back is not taken for its old self
   function automatic lq_holds(input [ROB_POS_W-1:0] pos);
     integer i;
     begin
       lq_holds = 1'b0;
-      for (i = 0; i < LQ_ENTRIES; i = i + 1) if (lq_live[i] && lq_rob[i] == pos) lq_holds = 1'b1;
+      for (i = 0; i < LQ_ENTRIES; i = i + 1) if (lq_live[i] && lq_addr[i] && lq_rob[i] == pos) lq_holds = 1'b1;
     end
   endfunction
 
   function automatic lq_result_ok(input integer idx, input [ROB_POS_W-1:0] pos);
-    lq_result_ok = idx < LQ_ENTRIES && lq_live[idx] && lq_rob[idx] == pos && !lq_wb[idx];
+    lq_result_ok = idx < LQ_ENTRIES && lq_live[idx] && lq_rob[idx] == pos && !lq_wb[idx] && lq_addr[idx] &&
+        now >= lq_t_addr[idx] + (lq_split[idx] ? 5 : 4);
+  endfunction
+
+  function automatic crosses(input [PA_W-1:0] addr, input [SIZE_W-1:0] size);
+    crosses = addr[LINE_OFF_W-1:0] + (1 << size) > (1 << LINE_OFF_W);
   endfunction
 
   function automatic sq_result_live(input [ROB_POS_W-1:0] pos);
@@ -414,6 +423,10 @@ module chl_lsq_port_chk (
   reg commit_flush_ok;
   reg head_atomic_flush;
   reg fr_live;
+  reg fr_cleared;
+  reg flush_all;
+  integer lq_left;
+  integer sq_left;
   reg sb_tracked;
 
   always_comb begin : checks
@@ -474,6 +487,12 @@ module chl_lsq_port_chk (
         head_atomic_flush = 1'b1;
 
     fr_live = lq_holds(fr_rob);
+    fr_cleared = fl_valid && !rob_older(fr_rob, fl_rob);
+    lq_left = lq_count - ((cm_valid && cm_ready) ? cm_ld_cnt : 0);
+    sq_left = sq_count - ((cm_valid && cm_ready) ? cm_sq_cnt : 0);
+    flush_all = fl_valid &&
+        (lq_left <= 0 || !rob_older(lq_rob[lq_next(lq_head, lq_count - lq_left)], fl_rob)) &&
+        (sq_left <= 0 || !rob_older(sq_rob[sq_next(sq_head, sq_count - sq_left)], fl_rob));
     sb_tracked = !SB_COALESCE || coalesce_off;
   end
 
@@ -518,8 +537,16 @@ module chl_lsq_port_chk (
         sq_exc[e] = cpl1_exc;
       end
 
-      if (la0_valid && la0_ready && la0_idx < LQ_ENTRIES) lq_addr[la0_idx] = 1'b1;
-      if (la1_valid && la1_ready && la1_idx < LQ_ENTRIES) lq_addr[la1_idx] = 1'b1;
+      if (la0_valid && la0_ready && la0_idx < LQ_ENTRIES) begin
+        lq_addr[la0_idx] = 1'b1;
+        lq_t_addr[la0_idx] = now;
+        lq_split[la0_idx] = !la0_fault && crosses(la0_addr, lq_size[la0_idx]);
+      end
+      if (la1_valid && la1_ready && la1_idx < LQ_ENTRIES) begin
+        lq_addr[la1_idx] = 1'b1;
+        lq_t_addr[la1_idx] = now;
+        lq_split[la1_idx] = !la1_fault && crosses(la1_addr, lq_size[la1_idx]);
+      end
       if (sa_valid && sa_ready && sa_idx < SQ_ENTRIES) begin
         sq_addr[sa_idx] = 1'b1;
         sq_fault[sa_idx] = sa_fault;
@@ -569,6 +596,7 @@ module chl_lsq_port_chk (
         if (dp_ld0_valid) begin
           lq_live[lq_tail] = 1'b1;
           lq_rob[lq_tail] = dp_ld0_rob;
+          lq_size[lq_tail] = dp_ld0_op[OP_SIZE_LSB+:SIZE_W];
           lq_addr[lq_tail] = 1'b0;
           lq_wb[lq_tail] = 1'b0;
           lq_tail = lq_next(lq_tail, 1);
@@ -577,6 +605,7 @@ module chl_lsq_port_chk (
         if (dp_ld1_valid) begin
           lq_live[lq_tail] = 1'b1;
           lq_rob[lq_tail] = dp_ld1_rob;
+          lq_size[lq_tail] = dp_ld1_op[OP_SIZE_LSB+:SIZE_W];
           lq_addr[lq_tail] = 1'b0;
           lq_wb[lq_tail] = 1'b0;
           lq_tail = lq_next(lq_tail, 1);
@@ -687,7 +716,18 @@ module chl_lsq_port_chk (
 
   // flush request
   assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> fr_live)
-  else tb_pkg::fail("fr_rob names no live load");
+  else tb_pkg::fail($sformatf("fr_rob %0d names no live load with its address", $sampled(fr_rob)));
+
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> fr_cause != 2'd3)
+  else tb_pkg::fail("flush request with cause 3");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid && fr_cleared |=> !fr_valid || fr_rob != $past(fr_rob))
+  else tb_pkg::fail("flush request still held after a flush at or older than fr_rob");
+
+  // nothing of a program that a flush removed whole comes out after the flush cycle
+  assert property (@(posedge clk) disable iff (!rst_n) flush_all |=>
+                   !wb0_valid && !wb1_valid && !cpl0_valid && !cpl1_valid && !fr_valid && dp_ready)
+  else tb_pkg::fail("writeback, completion or flush request after a flush of every entry, or dp_ready low");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    fr_valid && !(fl_valid && !rob_older(fr_rob, fl_rob)) |=>
@@ -774,6 +814,11 @@ module chl_lsq_port_chk (
   cover property (@(posedge clk) disable iff (!rst_n) cm_valid && !cm_ready);
   cover property (@(posedge clk) disable iff (!rst_n) l1fill_valid && (l1ld0_rsp_valid || l1ld1_rsp_valid));
   cover property (@(posedge clk) disable iff (!rst_n) coh_valid && coh_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) fr_valid && fr_cause == FLUSH_STORE_LOAD);
+  cover property (@(posedge clk) disable iff (!rst_n) fr_valid && fr_cause == FLUSH_LOAD_LOAD);
+  cover property (@(posedge clk) disable iff (!rst_n) fr_valid ##1 fr_valid && rob_older(fr_rob, $past(fr_rob)));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(fr_valid) && fr_cleared);
+  cover property (@(posedge clk) disable iff (!rst_n) flush_all && (lq_count > 0 || sq_count > 0));
 
 endmodule
 

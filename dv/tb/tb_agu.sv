@@ -40,11 +40,6 @@ module tb_agu
   int cur[4];
   int cur_epoch[4];
 
-  function automatic bit [PPN_W-1:0] last_page(int s);
-    bit [PA_W-1:0] last = prog[slot(s)].addr + PA_W'(nbytes(prog[slot(s)].size) - 1);
-    return last[PA_W-1:PAGE_OFF_W];
-  endfunction
-
   function automatic bit offered_elsewhere(int port, int s);
     if (port >= SA) return 0;
     return cur[1-port] == s;
@@ -106,9 +101,9 @@ module tb_agu
     la0_addr = cur[LA0] >= 0 ? prog[slot(cur[LA0])].addr : PA_W'(urand64());
     la1_addr = cur[LA1] >= 0 ? prog[slot(cur[LA1])].addr : PA_W'(urand64());
     sa_addr = cur[SA] >= 0 ? prog[slot(cur[SA])].addr : PA_W'(urand64());
-    la0_ppn2 = cur[LA0] >= 0 ? last_page(cur[LA0]) : PPN_W'(urand64());
-    la1_ppn2 = cur[LA1] >= 0 ? last_page(cur[LA1]) : PPN_W'(urand64());
-    sa_ppn2 = cur[SA] >= 0 ? last_page(cur[SA]) : PPN_W'(urand64());
+    la0_ppn2 = cur[LA0] >= 0 ? prog[slot(cur[LA0])].ppn2 : PPN_W'(urand64());
+    la1_ppn2 = cur[LA1] >= 0 ? prog[slot(cur[LA1])].ppn2 : PPN_W'(urand64());
+    sa_ppn2 = cur[SA] >= 0 ? prog[slot(cur[SA])].ppn2 : PPN_W'(urand64());
     la0_fault = cur[LA0] >= 0 ? prog[slot(cur[LA0])].fault : 1'($urandom);
     la1_fault = cur[LA1] >= 0 ? prog[slot(cur[LA1])].fault : 1'($urandom);
     sa_fault = cur[SA] >= 0 ? prog[slot(cur[SA])].fault : 1'($urandom);

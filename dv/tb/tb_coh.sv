@@ -17,16 +17,20 @@ module tb_coh
     else if (coh_valid && coh_ready) begin
       pending = 0;
       sent_cycle = cyc;
+      coh_last_cyc = cyc;
     end
   end
 
   // a line with a miss outstanding is left alone, so a fill never meets its own invalidation
   function automatic bit pick(output longint line);
     int n = line_pool.size() + err_pool.size();
-    if (n == 0) return 0;
+    if (n == 0 && remote_pool.size() == 0) return 0;
     for (int tries = 0; tries < 4; tries++) begin
-      int i = urand(0, n - 1);
-      line = i < line_pool.size() ? line_pool[i] : err_pool[i-line_pool.size()];
+      if (remote_pool.size() > 0 && (n == 0 || pct(50))) line = remote_pool[urand(0, remote_pool.size() - 1)];
+      else begin
+        int i = urand(0, n - 1);
+        line = i < line_pool.size() ? line_pool[i] : err_pool[i-line_pool.size()];
+      end
       if (!mshr_pending(line)) return 1;
     end
     return 0;
@@ -35,7 +39,12 @@ module tb_coh
   always @(negedge clk) begin
     if (!rst_n) coh_valid = 0;
     else if (!finished) begin
-      if (!pending && (coh_force || pml(pml_coh))) begin
+      if (!pending && coh_next_line >= 0) begin
+        pending = 1;
+        coh_line = LINE_W'(coh_next_line);
+        coh_kind = coh_next_kind;
+        coh_next_line = -1;
+      end else if (!pending && (coh_force || pml(pml_coh))) begin
         longint line;
         if (pick(line)) begin
           pending = 1;

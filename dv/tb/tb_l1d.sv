@@ -63,12 +63,12 @@ module tb_l1d
   logic refuse0;
   logic refuse1;
 
-  // banks are doublewords of the line, an access takes every bank it touches
+  // banks are doublewords of the line, an access takes every bank it touches in the line
   function automatic bit [7:0] banks(bit [PA_W-1:0] addr, bit [1:0] size);
     bit [7:0] m = 0;
     for (int i = 0; i < nbytes(size); i++) begin
       bit [PA_W-1:0] b = addr + PA_W'(i);
-      m[b[5:3]] = 1'b1;
+      if (b[PA_W-1:6] == addr[PA_W-1:6]) m[b[5:3]] = 1'b1;
     end
     return m;
   endfunction
@@ -146,8 +146,16 @@ module tb_l1d
       if (l1st0_valid && l1st0_ready) l1_write(longint'(l1st0_addr), l1st0_data, l1st0_mask);
       if (l1st1_valid && l1st1_ready) l1_write(longint'(l1st1_addr), l1st1_data, l1st1_mask);
       if (coh_valid && coh_ready) begin
-        line_present[longint'(coh_line)] = 0;
+        longint line;
+        line = longint'(coh_line);
+        line_present[line] = 0;
         st_coh++;
+        if (coh_kind == COH_INVALIDATE && is_remote(line)) remote_write(line);
+        if (coh_kind == COH_INVALIDATE && remote_next && (remote_next_dw >>> 3) == line) begin
+          mem_l1[remote_next_dw] = remote_next_data;
+          mem_ref[remote_next_dw] = remote_next_data;
+          remote_next = 0;
+        end
       end
       if (l1at_req_valid && l1at_req_ready)
         fail("atomic request on the L1D port, though no atomic op was dispatched");

@@ -28,6 +28,7 @@ package tb_pkg;
   bit finished = 0;
   int fail_count = 0;
   int cyc = 0;
+  bit conservative = 1;
 
   function automatic void pass();
     if (!finished) begin
@@ -69,6 +70,10 @@ package tb_pkg;
   bit non_alias = 0;
   longint stream_line;
   int push_gap;
+  int pct_late_store = 0;
+  int late_store_max = 24;
+  int pct_remote_load = 0;
+  int pct_page_remap = 60;
 
   // dispatch, commit and flush
   int group_max = 4;
@@ -116,12 +121,19 @@ package tb_pkg;
   // coherence
   int pml_coh = 0;
   bit coh_force = 0;
+  longint coh_next_line = -1;
+  bit coh_next_kind;
+  bit remote_next = 0;
+  longint remote_next_dw;
+  bit [63:0] remote_next_data;
+  int coh_last_cyc = -1;
 
   typedef struct {
     bit is_store;
     bit [1:0] size;
     bit sign;
     bit [PA_W-1:0] addr;
+    bit [PPN_W-1:0] ppn2;
     bit [63:0] data;
     bit [63:0] pc;
     bit [15:0] junk;
@@ -151,6 +163,9 @@ package tb_pkg;
     int t_commit;
     int t_drain[2];
     int n_parts;
+    int ver_disp;
+    bit has_expect;
+    bit [63:0] expect_value;
   } op_t;
 
   op_t prog[RING];
@@ -176,6 +191,10 @@ package tb_pkg;
   int st_nomshr = 0;
   int st_errors = 0;
   int st_wb_both = 0;
+  int st_fr[4] = '{default: 0};
+  int st_remote_writes = 0;
+  int st_remote_loads = 0;
+  int st_late_checks = 0;
   int lat_hist[16] = '{default: 0};
   int xfer_count = 0;
   int xfer_first = -1;
@@ -191,6 +210,24 @@ package tb_pkg;
   } req_rec_t;
   req_rec_t req_log[$];
   bit req_log_on = 0;
+
+  // flush request and writeback logs for directed tests
+  typedef struct {
+    int cyc;
+    bit [8:0] rob;
+    bit [1:0] cause;
+  } fr_rec_t;
+  fr_rec_t fr_log[$];
+
+  typedef struct {
+    int cyc;
+    int seq;
+    int pipe;
+    bit [8:0] rob;
+    bit [63:0] data;
+    bit exc;
+  } wb_rec_t;
+  wb_rec_t wb_log[$];
 
   // memory images, one doubleword per key
   bit [63:0] mem_l1[longint];
@@ -259,6 +296,30 @@ package tb_pkg;
     return -1;
   endfunction
 
+  // lines written only by other harts, each byte holds its version number xor the initial image
+  longint remote_pool[$];
+  int remote_version[longint];
+  int seen_version[longint];
+
+  // last line of a page, and the page that its crossing accesses may map to instead of the next one
+  longint page_remap[longint];
+
+  function automatic bit is_remote(longint line);
+    return remote_version.exists(line);
+  endfunction
+
+  function automatic void remote_write(longint line);
+    int v;
+    if (remote_version[line] >= 255) return;
+    v = ++remote_version[line];
+    for (int k = 0; k < 8; k++) begin
+      longint dw = (line <<< 3) + k;
+      mem_l1[dw] = dw_init(dw) ^ {8{8'(v)}};
+      mem_ref[dw] = mem_l1[dw];
+    end
+    st_remote_writes++;
+  endfunction
+
   // expected drain stream
   typedef struct {
     longint dw;
@@ -276,6 +337,11 @@ package tb_pkg;
 
   function automatic bit crosses_line(bit [PA_W-1:0] addr, bit [1:0] size);
     return (int'(addr[5:0]) + nbytes(size)) > 64;
+  endfunction
+
+  function automatic bit [PPN_W-1:0] next_page(bit [PA_W-1:0] addr, bit [1:0] size);
+    bit [PA_W-1:0] last = addr + PA_W'(nbytes(size) - 1);
+    return last[PA_W-1:PAGE_OFF_W];
   endfunction
 
   function automatic bit [63:0] extend(bit [63:0] raw, bit [1:0] size, bit sign);
@@ -315,6 +381,38 @@ package tb_pkg;
     return (outer <= inner) && (inner + ni <= outer + no);
   endfunction
 
+  function automatic bit op_crosses(int s);
+    return crosses_line(prog[slot(s)].addr, prog[slot(s)].size);
+  endfunction
+
+  // physical address of byte i, the bytes past the page go to ppn2
+  function automatic longint byte_pa(int s, int i);
+    longint a = longint'(prog[slot(s)].addr);
+    longint b = (a + i) & ((longint'(1) <<< PA_W) - 1);
+    if ((b >>> PAGE_OFF_W) == (a >>> PAGE_OFF_W)) return b;
+    return (longint'(prog[slot(s)].ppn2) <<< PAGE_OFF_W) | (b & ((1 << PAGE_OFF_W) - 1));
+  endfunction
+
+  function automatic longint first_line(int s);
+    return byte_pa(s, 0) >>> LINE_OFF_W;
+  endfunction
+
+  function automatic longint last_line(int s);
+    return byte_pa(s, nbytes(prog[slot(s)].size) - 1) >>> LINE_OFF_W;
+  endfunction
+
+  function automatic bit lines_meet(int a, int b);
+    longint a0 = first_line(a);
+    longint a1 = last_line(a);
+    longint b0 = first_line(b);
+    longint b1 = last_line(b);
+    return a0 == b0 || a0 == b1 || a1 == b0 || a1 == b1;
+  endfunction
+
+  function automatic bit touches_remote(int s);
+    return is_remote(first_line(s)) || is_remote(last_line(s));
+  endfunction
+
   // expected exception
   function automatic bit expected_exc(int s, output bit [4:0] cause);
     cause = 0;
@@ -322,11 +420,7 @@ package tb_pkg;
       cause = prog[slot(s)].cause;
       return 1;
     end
-    if (crosses_line(prog[slot(s)].addr, prog[slot(s)].size)) begin
-      cause = prog[slot(s)].is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
-      return 1;
-    end
-    if (!prog[slot(s)].is_store && err_line.exists(longint'(prog[slot(s)].addr >> 6))) begin
+    if (!prog[slot(s)].is_store && (err_line.exists(first_line(s)) || err_line.exists(last_line(s)))) begin
       cause = CAUSE_LOAD_ACCESS;
       return 1;
     end
@@ -335,22 +429,33 @@ package tb_pkg;
 
   function automatic bit [63:0] ref_load_value(int s);
     bit [63:0] raw = 0;
-    longint a = longint'(prog[slot(s)].addr);
-    for (int i = 0; i < nbytes(prog[slot(s)].size); i++) raw[8*i+:8] = ref_byte(a + i);
+    for (int i = 0; i < nbytes(prog[slot(s)].size); i++) raw[8*i+:8] = ref_byte(byte_pa(s, i));
     return extend(raw, prog[slot(s)].size, prog[slot(s)].sign);
   endfunction
 
+  // version that a load of a remote line returned, or -1 for bytes of different versions
+  function automatic int load_version(int s);
+    int v = -1;
+    for (int i = 0; i < nbytes(prog[slot(s)].size); i++) begin
+      longint a = byte_pa(s, i);
+      bit [63:0] d = dw_init(a >>> 3);
+      int b = int'(prog[slot(s)].res[8*i+:8] ^ d[8*(a&7)+:8]);
+      if (i > 0 && b != v) return -1;
+      v = b;
+    end
+    return v;
+  endfunction
+
   function automatic void ref_store(int s);
-    longint a = longint'(prog[slot(s)].addr);
     int n = nbytes(prog[slot(s)].size);
     drain_t e;
     int part = 0;
-    e.dw = a >>> 3;
+    e.dw = byte_pa(s, 0) >>> 3;
     e.mask = 0;
     e.data = 0;
     e.seq = s;
     for (int i = 0; i < n; i++) begin
-      longint b = a + i;
+      longint b = byte_pa(s, i);
       if ((b >>> 3) != e.dw) begin
         e.part = part++;
         drain_q.push_back(e);
@@ -383,19 +488,29 @@ package tb_pkg;
     longint line;
     int offset;
     bit [4:0] cause;
+    bit remote = 0;
     int s;
     if (non_alias) line = stream_line++;
     else line = line_pool[urand(0, line_pool.size() - 1)];
     if (!st && err_pool.size() > 0 && pml(pml_error_load))
       line = err_pool[urand(0, err_pool.size() - 1)];
+    else if (!st && remote_pool.size() > 0 && pct(pct_remote_load)) begin
+      line = remote_pool[urand(0, remote_pool.size() - 1)];
+      remote = 1;
+    end
     offset = urand(0, 64 / n - 1) * n;
     if (n > 1 && pct(pct_misaligned)) offset = urand(0, 64 - n);
     if (n > 1 && pml(pml_cross)) offset = urand(64 - n + 1, 63);
+
+    // few addresses on remote lines, so that loads of one address meet often
+    if (remote) offset = 8 * urand(0, 1) + n * urand(0, 8 / n - 1);
     push_gap = pct(pct_rob_gap) ? urand(1, rob_gap_max) : 0;
     s = push_op(st, {line[PA_W-7:0], 6'(offset)}, size, 1'($urandom), urand64());
     push_gap = 0;
     if (s < 0) return;
-    if (pml(pml_fault)) begin
+    if (st && pct_late_store > 0 && pct(pct_late_store)) prog[slot(s)].addr_delay += urand(4, late_store_max);
+    if (page_remap.exists(line) && op_crosses(s) && pct(pct_page_remap)) prog[slot(s)].ppn2 = PPN_W'(page_remap[line]);
+    if (!remote && pml(pml_fault)) begin
       case (urand(0, 2))
         0: cause = st ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
         1: cause = st ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
@@ -412,6 +527,9 @@ package tb_pkg;
     line_pool.delete();
     err_pool.delete();
     err_line.delete();
+    remote_pool.delete();
+    remote_version.delete();
+    page_remap.delete();
     for (int i = 0; i < lines; i++) begin
       longint l;
       case (i % 4)
@@ -433,10 +551,27 @@ package tb_pkg;
     line_present.delete();
     foreach (line_pool[i]) line_present[line_pool[i]] = pct(pct_present);
     foreach (err_pool[i]) line_present[err_pool[i]] = pct(pct_present);
+    foreach (remote_pool[i]) line_present[remote_pool[i]] = pct(pct_present);
   endfunction
 
-  function automatic bit op_crosses(int s);
-    return crosses_line(prog[slot(s)].addr, prog[slot(s)].size);
+  function automatic void make_remote(int lines);
+    longint base = longint'(urand64() & 64'h0003_ffff_ffff_ffc0) >>> 6;
+    remote_pool.delete();
+    remote_version.delete();
+    for (int i = 0; i < lines; i++) begin
+      remote_pool.push_back(base + 2 * i);
+      remote_version[base+2*i] = 0;
+    end
+  endfunction
+
+  // the last line of a page, the first line of the next page and of the page its crossing accesses may map to
+  function automatic void add_page_pair();
+    longint page = longint'(urand64() & 64'h0000_00ff_ffff_fffe);
+    longint other = page + 2 + 2 * longint'(urand(1, 1000));
+    line_pool.push_back((page <<< 6) | 63);
+    line_pool.push_back((page + 1) <<< 6);
+    line_pool.push_back(other <<< 6);
+    page_remap[(page<<<6)|63] = other;
   endfunction
 
   function automatic int in_flight();
@@ -505,6 +640,10 @@ package tb_pkg;
       o.fault = 0;
       o.cause = 0;
       o.rob = 9'((next_pos + push_gap) & 511);
+      o.ppn2 = next_page(addr, size);
+      o.ver_disp = -1;
+      o.has_expect = 0;
+      o.expect_value = 0;
       o.addr_delay = urand(addr_delay_min, addr_delay_max);
       o.data_delay = urand(data_delay_min, data_delay_max);
       o.addr_hold = 0;

@@ -127,6 +127,16 @@ module tb_rob
   bit fr_seen;
   bit [8:0] fr_pos;
   int fr_due;
+  bit fr_was;
+  bit [8:0] fr_was_rob;
+
+  // store addresses waiting for the flush request deadline
+  typedef struct {
+    int seq;
+    int epoch;
+    int cyc;
+  } watch_t;
+  watch_t sa_watch[$];
 
   // load pipe tracking for the fixed-latency check
   typedef struct {
@@ -169,7 +179,10 @@ module tb_rob
     drain_q.delete();
     track_q.delete();
     expect_q.delete();
+    sa_watch.delete();
+    seen_version.delete();
     fr_seen = 0;
+    fr_was = 0;
     fl_now = 0;
     grp_n = 0;
     cm_n = 0;
@@ -233,8 +246,13 @@ module tb_rob
       int s = sq_seq[sa_idx];
       if (s < 0) fail($sformatf("testbench sent a store address for SQ %0d, which is free", sa_idx));
       else begin
+        watch_t w;
         prog[slot(s)].addr_sent = 1;
         prog[slot(s)].t_addr = cyc;
+        w.seq = s;
+        w.epoch = prog[slot(s)].epoch;
+        w.cyc = cyc;
+        if (!prog[slot(s)].fault) sa_watch.push_back(w);
       end
     end
     if (sd_valid && sd_ready) begin
@@ -261,9 +279,19 @@ module tb_rob
       fail($sformatf("wb%0d for LQ %0d names rob %0d, the entry holds %s", pipe, idx, pos, op_text(s)));
     if (prog[slot(s)].done) fail($sformatf("second writeback of %s", op_text(s)));
     if (!prog[slot(s)].addr_sent) fail($sformatf("writeback of %s before its address", op_text(s)));
-    else if (cyc < prog[slot(s)].t_addr + 4)
+    else if (cyc < prog[slot(s)].t_addr + ((op_crosses(s) && !prog[slot(s)].fault) ? 5 : 4))
       fail($sformatf("writeback of %s in cycle %0d, address in cycle %0d", op_text(s), cyc,
                      prog[slot(s)].t_addr));
+    if (req_log_on) begin
+      wb_rec_t r;
+      r.cyc = cyc;
+      r.seq = s;
+      r.pipe = pipe;
+      r.rob = pos;
+      r.data = data;
+      r.exc = exc;
+      wb_log.push_back(r);
+    end
     prog[slot(s)].done = 1;
     prog[slot(s)].t_done = cyc;
     prog[slot(s)].done_pipe = pipe;
@@ -330,6 +358,69 @@ module tb_rob
     if (l1st0_valid && l1st0_ready && l1st1_valid && !l1st1_ready) st_lane1_held++;
   endtask
 
+  // final S1 cycle of the pass that read byte i of a written-back load
+  function automatic int search_cycle(int l, int i);
+    if (op_crosses(l) && (byte_pa(l, i) >>> LINE_OFF_W) == first_line(l)) return prog[slot(l)].t_done - 4;
+    return prog[slot(l)].t_done - 3;
+  endfunction
+
+  function automatic bit shares_byte(int a, int b, int i);
+    longint x = byte_pa(b, i);
+    for (int j = 0; j < nbytes(prog[slot(a)].size); j++) if (byte_pa(a, j) == x) return 1;
+    return 0;
+  endfunction
+
+  // the address of store st came after load l searched a byte they share, and no store between them
+  // that l could have forwarded from was known by then
+  function automatic bit resolved_past(int st, int l);
+    int n = nbytes(prog[slot(l)].size);
+    bit late = 0;
+    if (!prog[slot(st)].addr_sent || prog[slot(st)].fault || !lines_meet(st, l)) return 0;
+    for (int i = 0; i < n && !late; i++)
+      if (prog[slot(st)].t_addr >= search_cycle(l, i) && shares_byte(st, l, i)) late = 1;
+    if (!late) return 0;
+    for (int x = st + 1; x < l; x++) begin
+      if (!prog[slot(x)].is_store || prog[slot(x)].fault || !lines_meet(x, l)) continue;
+      for (int i = 0; i < n; i++)
+        if (prog[slot(x)].t_addr < search_cycle(l, i) && shares_byte(x, l, i)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void check_not_passed(int l);
+    int first = prog[slot(l)].t_done - (op_crosses(l) ? 4 : 3);
+    for (int o = l - 1; o >= 0 && o > l - RING / 2; o--) begin
+      if (!prog[slot(o)].is_store) continue;
+      if (prog[slot(o)].t_commit < first) break;
+      st_late_checks++;
+      if (resolved_past(o, l))
+        fail($sformatf("%s retired, though the address of the older %s came in cycle %0d, after its search in cycle %0d",
+                       op_text(l), op_text(o), prog[slot(o)].t_addr, first));
+    end
+  endfunction
+
+  function automatic void check_version(int s);
+    int v = load_version(s);
+    longint line = first_line(s);
+    st_remote_loads++;
+    if (v < 0) begin
+      fail($sformatf("%s returned %h, which mixes versions of a remote line", op_text(s), prog[slot(s)].res));
+      return;
+    end
+    if (v > remote_version[line])
+      fail($sformatf("%s returned version %0d, the line is at version %0d", op_text(s), v, remote_version[line]));
+    if (v < prog[slot(s)].ver_disp)
+      fail($sformatf("%s returned version %0d, older than version %0d current at its dispatch", op_text(s), v,
+                     prog[slot(s)].ver_disp));
+    for (int i = 0; i < nbytes(prog[slot(s)].size); i++) begin
+      longint a = byte_pa(s, i);
+      if (seen_version.exists(a) && seen_version[a] > v)
+        fail($sformatf("%s returned version %0d of byte %h, an older load returned version %0d", op_text(s), v, a,
+                       seen_version[a]));
+      seen_version[a] = v;
+    end
+  endfunction
+
   // commit and reference check
   task automatic retire(int s);
     bit [4:0] cause;
@@ -344,9 +435,16 @@ module tb_rob
       sq_seq[prog[slot(s)].idx] = -1;
       rob_seq[prog[slot(s)].rob] = -1;
     end else begin
-      bit [63:0] want = ref_load_value(s);
-      if (prog[slot(s)].res !== want)
-        fail($sformatf("%s returned %h, program order gives %h", op_text(s), prog[slot(s)].res, want));
+      if (touches_remote(s)) check_version(s);
+      else begin
+        bit [63:0] want = ref_load_value(s);
+        if (prog[slot(s)].res !== want)
+          fail($sformatf("%s returned %h, program order gives %h", op_text(s), prog[slot(s)].res, want));
+      end
+      if (prog[slot(s)].has_expect && prog[slot(s)].res !== prog[slot(s)].expect_value)
+        fail($sformatf("%s returned %h, the reference simulator gives %h", op_text(s), prog[slot(s)].res,
+                       prog[slot(s)].expect_value));
+      check_not_passed(s);
       st_loads++;
       lq_seq[prog[slot(s)].idx] = -1;
     end
@@ -372,6 +470,7 @@ module tb_rob
       if (grp_ld[i] >= 0) begin
         int idx = (i == 0) ? int'(dp_ld0_idx) : int'(dp_ld1_idx);
         prog[slot(grp_ld[i])].idx = idx;
+        if (touches_remote(grp_ld[i])) prog[slot(grp_ld[i])].ver_disp = remote_version[first_line(grp_ld[i])];
         if (lq_seq[idx] >= 0)
           fail($sformatf("LQ %0d given to %s still holds op %0d", idx, op_text(grp_ld[i]), lq_seq[idx]));
         lq_seq[idx] = grp_ld[i];
@@ -434,21 +533,61 @@ module tb_rob
 
   task automatic sample_flush_request();
     if (!fr_valid) begin
-      fr_seen = 0;
+      fr_was = 0;
       return;
     end
-    if (fl_valid && !rob_older(fr_rob, fl_rob)) return;
-    if (!fr_seen || fr_rob != fr_pos) begin
+    if (!fr_was || fr_rob != fr_was_rob) begin
+      fr_rec_t r;
+      r.cyc = cyc;
+      r.rob = fr_rob;
+      r.cause = fr_cause;
+      fr_log.push_back(r);
+      st_fr[fr_cause]++;
+      if (fr_cause != FLUSH_STORE_LOAD && fr_cause != FLUSH_LOAD_LOAD)
+        fail($sformatf("flush request for rob %0d with cause %0d, though no fence or atomic was dispatched", fr_rob,
+                       fr_cause));
       // a load that entered S1 after CONSERVATIVE was set found every older store address known
       if (fr_cause == FLUSH_STORE_LOAD && ctrl_value[CTRL_CONSERVATIVE_BIT] && ctrl_write_cyc >= 0)
         for (int s = ret_seq; s < disp_seq; s++)
           if (prog[slot(s)].rob == fr_rob && !prog[slot(s)].is_store && prog[slot(s)].t_addr + 1 > ctrl_write_cyc)
             fail($sformatf("store-load flush request for %s in conservative mode", op_text(s)));
-      fr_seen = 1;
-      fr_pos = fr_rob;
-      fr_due = cyc + urand(1, fr_delay_max);
+    end
+    fr_was = 1;
+    fr_was_rob = fr_rob;
+  endtask
+
+  // the oldest load that a store address resolved past must be named by cycle N+3, or an older one,
+  // and by N+4 a line-crossing load whose first pass was in S1 in cycle N
+  task automatic check_flush_deadline();
+    while (sa_watch.size() > 0 && sa_watch[0].cyc + 4 < cyc) void'(sa_watch.pop_front());
+    foreach (sa_watch[k]) begin
+      watch_t w = sa_watch[k];
+      int st = w.seq;
+      int after = cyc - w.cyc;
+      if (after < 3 || prog[slot(st)].epoch != w.epoch || prog[slot(st)].t_addr != w.cyc) continue;
+      for (int l = st + 1; l < disp_seq; l++) begin
+        if (prog[slot(l)].is_store || !prog[slot(l)].done || prog[slot(l)].exc || prog[slot(l)].t_done > cyc) continue;
+        if (after == 4 && !(op_crosses(l) && prog[slot(l)].t_done == cyc)) continue;
+        if (!resolved_past(st, l)) continue;
+        if (!fr_valid || (fr_rob != prog[slot(l)].rob && !rob_older(fr_rob, prog[slot(l)].rob)))
+          fail($sformatf("no flush request at or older than %s in cycle %0d, the address of %s came in cycle %0d",
+                         op_text(l), cyc, op_text(st), w.cyc));
+        break;
+      end
     end
   endtask
+
+  // a request is answered 0 to fr_delay_max cycles after it is first seen
+  function automatic void watch_request();
+    if (!fr_valid) begin
+      fr_seen = 0;
+      return;
+    end
+    if (fr_seen && fr_rob == fr_pos) return;
+    fr_seen = 1;
+    fr_pos = fr_rob;
+    fr_due = cyc + urand(0, fr_delay_max);
+  endfunction
 
   // fixed-latency check
   function automatic bit fast_outcome(track_t t, output bit fwd);
@@ -590,6 +729,7 @@ module tb_rob
     else begin
       sample_addresses();
       sample_results();
+      check_flush_deadline();
       sample_pipes();
       sample_drain();
       sample_commit();
@@ -749,6 +889,7 @@ module tb_rob
       drive_idle();
       rob_head = 0;
     end else if (!finished) begin
+      watch_request();
       plan_commit();
       plan_flush();
       plan_dispatch();

@@ -101,9 +101,15 @@
     conflict_force = '{0, 0};
     pml_coh = 0;
     coh_force = 0;
+    coh_next_line = -1;
+    remote_next = 0;
     non_alias = 0;
+    pct_late_store = 0;
+    pct_remote_load = 0;
     req_log_on = 1;
     req_log.delete();
+    wb_log.delete();
+    fr_log.delete();
   endfunction
 
   function automatic void noisy();
@@ -129,10 +135,14 @@
   endfunction
 
   // coalescing off keeps the drain stream exact
+  function automatic bit [31:0] ctrl_mode();
+    return (32'(conservative) << CTRL_CONSERVATIVE_BIT) | (1 << CTRL_COALESCE_DISABLE_BIT);
+  endfunction
+
   task automatic start();
     quiet();
     do_reset();
-    reg_write(REG_CTRL, (1 << CTRL_CONSERVATIVE_BIT) | (1 << CTRL_COALESCE_DISABLE_BIT));
+    reg_write(REG_CTRL, ctrl_mode());
   endtask
 
   function automatic bit [PA_W-1:0] at(int line, int offset);
@@ -274,6 +284,8 @@
     $display("stats: l1d refusals %0d no-mshr %0d errors %0d, drain pairs %0d, lane 1 held %0d, two writebacks %0d",
              st_conflicts, st_nomshr, st_errors, st_drain_pairs, st_lane1_held, st_wb_both);
     $display("stats: loads checked at 4 cycles: %0d l1d hits, %0d full forwards", st_fast_hit, st_fast_fwd);
+    $display("stats: flush requests %0d store-load %0d load-load, remote writes %0d, remote loads %0d, late store checks %0d",
+             st_fr[0], st_fr[1], st_remote_writes, st_remote_loads, st_late_checks);
     for (int i = 4; i < 15; i++) h = {h, $sformatf(" %0d:%0d", i, lat_hist[i])};
     h = {h, $sformatf(" 15+:%0d", lat_hist[15])};
     $display("stats: address to writeback cycles of %0d loads:%s", total, h);
@@ -297,9 +309,17 @@
     run_random(300);
   endtask
 
-  task automatic t_rand(int level);
+  task automatic t_rand(int level, bit spec = 0);
     noisy();
     make_pools(urand(3, 16), 2);
+    if (spec) begin
+      add_page_pair();
+      pct_late_store = 25;
+      if (level >= 1) begin
+        make_remote(2);
+        pct_remote_load = 15;
+      end
+    end
     presence_random();
     next_pos = urand(0, 511);
     if (level >= 1) begin
@@ -321,6 +341,23 @@
     end
     if (level == 4) pml_cross = 0;
     run_random(level == 2 ? 2000 : 3000);
+  endtask
+
+  // same-address loads of lines that other harts write
+  task automatic t_rand_remote();
+    noisy();
+    make_pools(urand(3, 6), 0);
+    make_remote(2);
+    presence_random();
+    next_pos = urand(0, 511);
+    pct_late_store = 20;
+    pct_remote_load = 50;
+    pml_coh = 60;
+    pml_flush = 4;
+    fr_delay_max = 6;
+    run_random(2500);
+    if (st_remote_writes < 10 || st_remote_loads < 500)
+      fail($sformatf("only %0d remote writes and %0d remote loads", st_remote_writes, st_remote_loads));
   endtask
 
   task automatic t_rand_nonalias();
@@ -1096,7 +1133,7 @@
         fail($sformatf("dispatch offered in the first cycle after reset (%0d) not taken then", reset_first_cycle));
       if (u_coh.sent_cycle != reset_first_cycle) fail("coherence request in the first cycle after reset not taken");
       if (!reg_rsp_valid) fail("register read in the first cycle after reset not taken");
-      reg_write(REG_CTRL, (1 << CTRL_CONSERVATIVE_BIT) | (1 << CTRL_COALESCE_DISABLE_BIT));
+      reg_write(REG_CTRL, ctrl_mode());
       run_random(1500);
       end_checks();
     end
@@ -1222,12 +1259,38 @@
   endtask
 
   // line-crossing accesses
+  function automatic bit requested_line(int s, longint line, int from);
+    foreach (req_log[i])
+      if (req_log[i].cyc > from && req_log[i].pipe == prog[slot(s)].addr_pipe && longint'(req_log[i].addr >> 6) == line)
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic bit request_at(int pipe, int when, longint line);
+    foreach (req_log[i])
+      if (req_log[i].cyc == when && req_log[i].pipe == pipe && longint'(req_log[i].addr >> 6) == line) return 1;
+    return 0;
+  endfunction
+
+  // both halves requested, the first at the address of the first byte and the second at the start of its line
+  function automatic bit requested_halves(int s);
+    bit first = 0;
+    bit second = 0;
+    foreach (req_log[i]) begin
+      if (req_log[i].cyc <= prog[slot(s)].t_addr || req_log[i].pipe != prog[slot(s)].addr_pipe) continue;
+      if (req_log[i].addr == prog[slot(s)].addr) first = 1;
+      if (longint'(req_log[i].addr) == last_line(s) <<< 6) second = 1;
+    end
+    return first && second;
+  endfunction
+
   task automatic t_line_crossing();
     int lds[$];
-    int n = 0;
+    int missed = -1;
     make_pools(4, 0);
     all_present();
     for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 4; i++) line_present[line_pool[i]+1] = round != 1;
       void'(push_load(at(0, 8), SIZE_DOUBLE, 0));
       lds.push_back(push_load(at(0, 62), SIZE_WORD, 1));
       void'(push_store(at(1, 8), SIZE_WORD, urand64()));
@@ -1240,15 +1303,583 @@
       void'(push_store(at(3, 6), SIZE_WORD, urand64()));
       void'(push_load(at(3, 4), SIZE_DOUBLE, 0));
       void'(push_load(at(3, 7), SIZE_HALF, 1));
-      n += 6;
+
+      // reads of the crossing stores, in both lines
+      lds.push_back(push_load(at(2, 58), SIZE_DOUBLE, 1));
+      void'(push_load(at(2, 64), SIZE_BYTE, 0));
+      lds.push_back(push_load(at(3, 62), SIZE_WORD, 0));
+      void'(push_load(at(3, 64), SIZE_HALF, 1));
       wait_idle();
+      foreach (lds[i])
+        if (!requested_halves(lds[i]) && missed < 0) missed = lds[i];
+      lds.delete();
       addr_delay_max = 5;
       data_delay_max = 5;
     end
-    if (st_exc != n) fail($sformatf("%0d exceptions taken, %0d expected", st_exc, n));
-    foreach (req_log[i])
-      if (req_log[i].addr[5:0] + nbytes(req_log[i].size) > 64)
-        fail($sformatf("L1D request for line-crossing address %h size %0d", req_log[i].addr, nbytes(req_log[i].size)));
+    if (st_exc != 0) fail($sformatf("%0d exceptions taken, none expected", st_exc));
+
+    // the request address is checked last, so that the values and drains of every round are checked first
+    if (missed >= 0)
+      fail($sformatf("%s made no L1D request at its address or at the start of its second line", op_state(missed)));
+  endtask
+
+  // the second half of a crossing load is a second pass down the same pipe
+  task automatic t_lat_line_crossing();
+    int offsets[4] = '{60, 62, 63, 57};
+    bit [1:0] sizes[4] = '{SIZE_DOUBLE, SIZE_WORD, SIZE_HALF, SIZE_DOUBLE};
+    make_pools(4, 0);
+    all_present();
+    foreach (offsets[r]) begin
+      int ld;
+      int t;
+      int lat;
+      line_present[line_pool[r]+1] = 1;
+      ld = push_load(at(r, offsets[r]), sizes[r], 1);
+      hold(ld);
+      prog[slot(ld)].port = r % 2;
+      wait_disp(ld);
+      tick(3);
+      let_addr(ld);
+      t = cyc;
+      wait_done(ld);
+      lat = prog[slot(ld)].t_done - prog[slot(ld)].t_addr;
+      if (prog[slot(ld)].t_addr != t || prog[slot(ld)].addr_pipe != r % 2) fail("setup: address not sent as planned");
+      if (r == 0) $display("latency: line-crossing %0d cycles", lat);
+      if (lat != 5)
+        fail($sformatf("line-crossing load of %0d bytes at offset %0d written back in %0d cycles, expected 5",
+                       nbytes(sizes[r]), offsets[r], lat));
+      if (!request_at(r % 2, t + 1, first_line(ld)) || !request_at(r % 2, t + 2, last_line(ld)))
+        fail("line-crossing load did not request its first line in N+1 and its second line in N+2");
+      wait_idle();
+    end
+  endtask
+
+  // helpers of the ordering tests
+  function automatic int fr_first(int s, int from, int cause = -1);
+    foreach (fr_log[i])
+      if (fr_log[i].cyc >= from && fr_log[i].rob == prog[slot(s)].rob && (cause < 0 || fr_log[i].cause == cause))
+        return fr_log[i].cyc;
+    return -1;
+  endfunction
+
+  function automatic int wb_first(int s, int from);
+    foreach (wb_log[i]) if (wb_log[i].seq == s && wb_log[i].cyc >= from) return i;
+    return -1;
+  endfunction
+
+  function automatic bit [63:0] covered_value(int st, int ld);
+    int shift = int'(prog[slot(ld)].addr - prog[slot(st)].addr);
+    return extend(prog[slot(st)].data >> (8 * shift), prog[slot(ld)].size, prog[slot(ld)].sign);
+  endfunction
+
+  task automatic send_coh(longint line, bit kind, output int sent);
+    int count = st_coh;
+    int t0 = cyc;
+    coh_next_line = line;
+    coh_next_kind = kind;
+    while (st_coh == count) begin
+      if (cyc - t0 > 50) fail("coherence request not taken");
+      tick();
+    end
+    sent = coh_last_cyc;
+  endtask
+
+  task automatic wait_drained(int limit = 200);
+    int t0 = cyc;
+    while (drain_q.size() > 0) begin
+      if (cyc - t0 > limit) fail("store buffer did not drain");
+      tick();
+    end
+  endtask
+
+  // a flush kills a store that a load waits on
+  task automatic t_flush_linked();
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 2; round++) begin
+      int st;
+      int ld;
+      int sq_idx;
+      int lq_idx;
+      commit_limit = gen_seq;
+      st = push_store(at(0, 8 * round), SIZE_DOUBLE, urand64());
+      ld = push_load(at(0, 8 * round), round == 0 ? SIZE_DOUBLE : SIZE_WORD, 1);
+      prog[slot(st)].data_hold = 1;
+      hold(ld);
+      wait_sent(st);
+      tick();
+      let_addr(ld);
+      wait_sent(ld);
+      tick(10);
+      if (prog[slot(ld)].done) fail("setup: load finished before the data of its store");
+      sq_idx = prog[slot(st)].idx;
+      lq_idx = prog[slot(ld)].idx;
+      flush_drop = round == 1;
+      flush_at = st;
+      tick();
+      while (flush_at >= 0) tick();
+      flush_drop = 0;
+      if (round == 0) begin
+        // the same store and load come back, and the data is still held
+        hold(ld);
+        wait_sent(st);
+        tick();
+        let_addr(ld);
+        wait_sent(ld);
+        tick(10);
+        if (prog[slot(ld)].done) fail("load finished before the data of its store after the flush");
+        let_data(st);
+        wait_done(ld, 60);
+        commit_limit = NEVER;
+        wait_idle();
+      end else begin
+        // new ops take both entries, the load must not inherit the old wait
+        int st2 = push_store(at(1, 0), SIZE_DOUBLE, urand64());
+        int ld2 = push_load(at(0, 8), SIZE_DOUBLE, 0);
+        prog[slot(st2)].data_hold = 1;
+        wait_sent(ld2);
+        if (prog[slot(st2)].idx != sq_idx || prog[slot(ld2)].idx != lq_idx)
+          fail($sformatf("setup: new ops in SQ %0d and LQ %0d, the killed ones were in SQ %0d and LQ %0d",
+                         prog[slot(st2)].idx, prog[slot(ld2)].idx, sq_idx, lq_idx));
+        wait_done(ld2, 40);
+        let_data(st2);
+        commit_limit = NEVER;
+        wait_idle();
+      end
+    end
+  endtask
+
+  // store address in the S0 or S1 cycle of a younger load of its address, the last two rounds with a
+  // line-crossing load and the address in the S1 cycle of its first pass
+  task automatic t_meet_store_addr();
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 6; round++) begin
+      int stage = round < 4 ? round % 2 : 1;
+      int pipe = round < 4 ? round / 2 : round - 4;
+      bit split = round >= 4;
+      int limit = (split && round == 4) ? 4 : 3;
+      int st;
+      int ld;
+      int t;
+      int n;
+      int f;
+      int w;
+      commit_limit = gen_seq;
+      if (!split) begin
+        st = push_store(at(round, 8), SIZE_DOUBLE, urand64());
+        ld = push_load(at(round, 8), SIZE_DOUBLE, 0);
+      end else begin
+        line_present[line_pool[round-4]+1] = 1;
+        st = push_store(at(round - 4, round == 4 ? 60 : 64), SIZE_WORD, urand64());
+        ld = push_load(at(round - 4, 60), SIZE_DOUBLE, 0);
+      end
+      prog[slot(st)].addr_hold = 1;
+      hold(ld);
+      prog[slot(ld)].port = pipe;
+      wait_disp(ld);
+      tick(3);
+      let_addr(ld);
+      t = cyc;
+      if (stage == 0) let_addr(st);
+      tick();
+      if (stage == 1) let_addr(st);
+      n = t + stage;
+      tick();
+      if (prog[slot(ld)].t_addr != t || prog[slot(st)].t_addr != n || prog[slot(ld)].addr_pipe != pipe)
+        fail("setup: addresses not sent in the planned cycles");
+      commit_limit = NEVER;
+      wait_idle();
+
+      // the value that committed was checked against the reference model
+      f = fr_first(ld, n, FLUSH_STORE_LOAD);
+      w = wb_first(ld, t);
+      if (f >= 0 && f <= n + limit)
+        $display("meet: store address with the %sload in S%0d on pipe %0d, flush request in N+%0d",
+                 split ? string'("line-crossing ") : "", stage, pipe, f - n);
+      else if (w >= 0 && wb_log[w].data == prog[slot(ld)].res)
+        $display("meet: store address with the %sload in S%0d on pipe %0d, first writeback correct",
+                 split ? string'("line-crossing ") : "", stage, pipe);
+      else
+        fail($sformatf("store address with the load in S%0d: first writeback %h, committed %h, flush request %s",
+                       stage, w >= 0 ? wb_log[w].data : 64'hx, prog[slot(ld)].res,
+                       f < 0 ? string'("none") : $sformatf("in N+%0d", f - n)));
+    end
+  endtask
+
+  // target 2
+  task automatic t_lat_flush_request();
+    int worst = 0;
+    bit [1:0] st_size[4] = '{SIZE_DOUBLE, SIZE_WORD, SIZE_DOUBLE, SIZE_DOUBLE};
+    bit [1:0] ld_size[4] = '{SIZE_DOUBLE, SIZE_HALF, SIZE_BYTE, SIZE_WORD};
+    int ld_off[4] = '{8, 10, 15, 12};
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 4; round++) begin
+      int st;
+      int l1;
+      int l2 = -1;
+      int n;
+      int f;
+      int t0;
+      commit_limit = gen_seq;
+      st = push_store(at(round, 8), st_size[round], urand64());
+      l1 = push_load(at(round, ld_off[round]), ld_size[round], 1);
+      if (round == 3) l2 = push_load(at(round, 8), SIZE_DOUBLE, 0);
+      prog[slot(st)].addr_hold = 1;
+      hold(l1);
+      if (l2 >= 0) hold(l2);
+      wait_disp(l2 >= 0 ? l2 : l1);
+      tick(3);
+      let_addr(l1);
+      if (l2 >= 0) let_addr(l2);
+      wait_done(l1);
+      if (l2 >= 0) wait_done(l2);
+      tick(2);
+      let_addr(st);
+      tick();
+      n = prog[slot(st)].t_addr;
+      t0 = cyc;
+      commit_limit = NEVER;
+      while (fr_first(l1, n) < 0 && cyc - t0 < 30) tick();
+      f = fr_first(l1, n, FLUSH_STORE_LOAD);
+      if (f < 0) fail($sformatf("no store-load flush request for the load that the store address passed (round %0d)", round));
+      $display("flush request: %0d cycles after the store address", f - n);
+      if (f - n > 3) fail($sformatf("flush request %0d cycles after the store address, the limit is 3", f - n));
+      if (l2 >= 0 && fr_first(l2, n) >= 0 && fr_first(l2, n) <= f)
+        fail("flush request named the younger of two violating loads");
+      if (f - n > worst) worst = f - n;
+      wait_idle();
+    end
+    tick(2);
+    reg_expect(REG_CNT_FLUSH_STORE_LOAD, 4, "FLUSH_STORE_LOAD after four violations");
+    reg_expect(REG_CNT_FLUSH_ORDER, 0, "FLUSH_ORDER");
+  endtask
+
+  // design review: forward source of a committed store
+  task automatic t_fwd_source();
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 2; round++) begin
+      int x;
+      int y;
+      int l;
+      int w;
+      int n;
+      int f;
+      commit_limit = gen_seq;
+      x = push_store(at(0, 0), SIZE_DOUBLE, urand64());
+      y = push_store(at(0, 0), SIZE_DOUBLE, urand64());
+      l = push_load(at(0, 0), SIZE_DOUBLE, 0);
+      prog[slot(y)].addr_hold = 1;
+      hold(l);
+      wait_sent(x);
+      tick(2);
+      let_addr(l);
+      wait_done(l);
+      w = wb_first(l, 0);
+      if (wb_log[w].data != prog[slot(x)].data) fail("setup: load did not forward from the older store");
+
+      // the store commits, and in the second round stays in the store buffer
+      lane_hold = round == 1;
+      commit_limit = y;
+      wait_retired(x);
+      if (round == 0) wait_drained();
+      tick(3);
+      let_addr(y);
+      tick();
+      n = prog[slot(y)].t_addr;
+      commit_limit = NEVER;
+      tick(8);
+      lane_hold = 0;
+      wait_idle();
+      f = fr_first(l, n, FLUSH_STORE_LOAD);
+      if (f < 0 || f > n + 3)
+        fail($sformatf("load that forwarded from a committed store was not flushed by N+3 when a younger store resolved (%s)",
+                       f < 0 ? string'("no request") : $sformatf("request in N+%0d", f - n)));
+      $display("forward source: store %s, flush request in N+%0d", round == 0 ? string'("drained") : "in the store buffer", f - n);
+    end
+  endtask
+
+  // design review: forwarded younger load marked by an invalidation
+  task automatic t_fwd_marked();
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 2; round++) begin
+      int x;
+      int lo;
+      int ly;
+      int w;
+      int c;
+      int f;
+      commit_limit = gen_seq;
+      x = push_store(at(0, 8 * round), SIZE_DOUBLE, urand64());
+      lo = push_load(at(0, 8 * round), SIZE_DOUBLE, 0);
+      ly = push_load(at(0, 8 * round + 4 * round), round == 0 ? SIZE_DOUBLE : SIZE_WORD, 0);
+      hold(lo);
+      hold(ly);
+      wait_sent(x);
+      tick(2);
+      let_addr(ly);
+      wait_done(ly);
+      w = wb_first(ly, 0);
+      if (wb_log[w].data != covered_value(x, ly)) fail("setup: younger load did not forward from the store");
+      commit_limit = lo;
+      wait_retired(x);
+      wait_drained();
+      tick(2);
+      remote_next = 1;
+      remote_next_dw = byte_pa(x, 0) >>> 3;
+      remote_next_data = urand64();
+      send_coh(first_line(x), COH_INVALIDATE, c);
+      tick(2);
+      let_addr(lo);
+      commit_limit = NEVER;
+      wait_idle();
+      f = fr_first(ly, c, FLUSH_LOAD_LOAD);
+      if (f < 0) fail("forwarded younger load marked by an invalidation was not flushed when the older load read the new value");
+      $display("marked forward: invalidation in cycle C, load-load flush request in C+%0d", f - c);
+    end
+  endtask
+
+  // design review: 8-byte load at line offset 60 and an older store to either line
+  task automatic t_split_load();
+    make_pools(4, 0);
+    all_present();
+    line_present[line_pool[0]+1] = 1;
+    for (int round = 0; round < 3; round++) begin
+      int st;
+      int ld;
+      int t;
+      int n;
+      int f;
+      commit_limit = gen_seq;
+      case (round)
+        0: st = push_store(at(0, 60), SIZE_WORD, urand64());
+        1: st = push_store(at(0, 64), SIZE_WORD, urand64());
+        default: st = push_store(at(0, 56), SIZE_DOUBLE, urand64());
+      endcase
+      ld = push_load(at(0, 60), SIZE_DOUBLE, 0);
+      prog[slot(st)].addr_hold = 1;
+      hold(ld);
+      wait_disp(ld);
+      tick(3);
+      let_addr(ld);
+      t = cyc;
+      wait_done(ld);
+      if (prog[slot(ld)].t_done != t + 5) fail("setup: line-crossing load did not complete in 5 cycles");
+      tick(2);
+      let_addr(st);
+      tick();
+      n = prog[slot(st)].t_addr;
+      commit_limit = NEVER;
+      wait_idle();
+      f = fr_first(ld, n, FLUSH_STORE_LOAD);
+      if (f < 0 || f > n + 3)
+        fail($sformatf("line-crossing load not flushed by N+3 when an older store to its %s line resolved (%s)",
+                       round == 1 ? string'("second") : "first", f < 0 ? string'("no request") : $sformatf("request in N+%0d", f - n)));
+      $display("split load: store to the %s line, flush request in N+%0d", round == 1 ? string'("second") : "first", f - n);
+    end
+  endtask
+
+  // invalidation between two loads of one line that performed out of order
+  task automatic t_order_inval();
+    longint r;
+    int writes = 0;
+    make_pools(4, 0);
+    make_remote(1);
+    all_present();
+    r = remote_pool[0];
+    line_present[r] = 1;
+    for (int round = 0; round < 3; round++) begin
+      int lo;
+      int ly;
+      int c;
+      int f;
+      bit kind = round == 1 ? COH_EVICT : COH_INVALIDATE;
+      commit_limit = gen_seq;
+      lo = push_load(PA_W'((r <<< 6) + 8), SIZE_DOUBLE, 0);
+      ly = push_load(PA_W'((r <<< 6) + (round == 2 ? 16 : 8)), SIZE_DOUBLE, 0);
+      hold(lo);
+      hold(ly);
+      wait_disp(ly);
+      tick(2);
+      let_addr(ly);
+      wait_done(ly);
+      send_coh(r, kind, c);
+      tick(2);
+      let_addr(lo);
+      commit_limit = NEVER;
+      wait_idle();
+      f = fr_first(ly, c, FLUSH_LOAD_LOAD);
+      if (f < 0)
+        fail($sformatf("younger load not flushed after an %s between it and an older load of its line",
+                       kind == COH_EVICT ? string'("eviction") : "invalidation"));
+      if (load_version(ly) != remote_version[r])
+        fail($sformatf("younger load retired version %0d, the line is at version %0d", load_version(ly), remote_version[r]));
+      $display("load-load: %s in cycle C, flush request in C+%0d", kind == COH_EVICT ? string'("eviction") : "invalidation", f - c);
+    end
+    if (remote_version[r] != 2) fail("setup: remote writes not made");
+  endtask
+
+  // page-crossing accesses whose second page is not the next one
+  task automatic t_page_crossing();
+    longint page;
+    longint other;
+    longint p1;
+    int ld;
+    int st;
+    int n;
+    int f;
+    bit [PA_W-1:0] edge_addr;
+    make_pools(4, 0);
+    all_present();
+    page = longint'(urand64() & 64'h0000_00ff_ffff_fffe);
+    other = page + 2 + 2 * longint'(urand(1, 1000));
+    p1 = page + 1;
+    edge_addr = PA_W'((page <<< 12) + 12'hffc);
+    line_present[(page<<<6)|63] = 1;
+    line_present[p1<<<6] = 1;
+    line_present[other<<<6] = 1;
+
+    // loads from both mappings
+    ld = push_load(edge_addr, SIZE_DOUBLE, 0);
+    prog[slot(ld)].ppn2 = PPN_W'(other);
+    void'(push_load(edge_addr, SIZE_DOUBLE, 0));
+    wait_idle();
+    if (!requested_line(ld, other <<< 6, prog[slot(ld)].t_addr)) fail("second half of the load not read from the ppn2 page");
+
+    // a store through the remapped page, read back through both
+    st = push_store(edge_addr, SIZE_DOUBLE, urand64());
+    prog[slot(st)].ppn2 = PPN_W'(other);
+    void'(push_load(PA_W'(other <<< 12), SIZE_WORD, 0));
+    void'(push_load(edge_addr, SIZE_WORD, 1));
+    ld = push_load(edge_addr, SIZE_DOUBLE, 0);
+    prog[slot(ld)].ppn2 = PPN_W'(other);
+    void'(push_load(PA_W'(p1 <<< 12), SIZE_WORD, 0));
+    ld = push_load(edge_addr + 2, SIZE_WORD, 0);
+    prog[slot(ld)].ppn2 = PPN_W'(other);
+    wait_idle();
+
+    // the same store resolving after a younger load of its second half
+    commit_limit = gen_seq;
+    st = push_store(edge_addr, SIZE_DOUBLE, urand64());
+    prog[slot(st)].ppn2 = PPN_W'(other);
+    ld = push_load(PA_W'((other <<< 12) + 2), SIZE_HALF, 0);
+    prog[slot(st)].addr_hold = 1;
+    hold(ld);
+    wait_disp(ld);
+    tick(3);
+    let_addr(ld);
+    wait_done(ld);
+    tick(2);
+    let_addr(st);
+    tick();
+    n = prog[slot(st)].t_addr;
+    commit_limit = NEVER;
+    wait_idle();
+    f = fr_first(ld, n, FLUSH_STORE_LOAD);
+    if (f < 0 || f > n + 3) fail("load of the ppn2 page not flushed by N+3 when the page-crossing store resolved");
+    $display("page crossing: page %h offset ffc, second page %h, flush request in N+%0d", page, other, f - n);
+  endtask
+
+  // reference-simulator traces
+  typedef struct {
+    bit is_store;
+    bit [PA_W-1:0] addr;
+    bit [1:0] size;
+    bit sign;
+    bit [63:0] value;
+    bit [63:0] pc;
+  } trace_op_t;
+
+  function automatic string source_dir();
+    string f = `__FILE__;
+    for (int i = f.len() - 1; i >= 0; i--) if (f[i] == "/") return f.substr(0, i);
+    return "./";
+  endfunction
+
+  task automatic t_spike(string name);
+    string path;
+    string text;
+    int fd;
+    int number = 0;
+    trace_op_t ops[$];
+    bit lines[longint];
+    int next = 0;
+    int loads = 0;
+    int checked = 0;
+    int t0;
+    if (!$value$plusargs("TRACE=%s", path)) path = {source_dir(), "../tests/cases/spike/", name, ".trace"};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    noisy();
+    make_pools(1, 0);
+    line_pool.delete();
+    while ($fgets(text, fd) > 0) begin
+      bit [63:0] a;
+      bit [63:0] v;
+      bit [63:0] pc;
+      int size;
+      byte kind;
+      byte sign;
+      trace_op_t o;
+      number++;
+      if (number <= 2 || text.len() < 2) continue;
+      kind = text[0];
+      if (kind == "M") begin
+        if ($sscanf(text, "M %h %h", a, v) != 2) fail($sformatf("%s line %0d: cannot read", path, number));
+        mem_l1[longint'(a >> 3)] = v;
+        mem_ref[longint'(a >> 3)] = v;
+        lines[longint'(a >> 6)] = 1;
+        continue;
+      end
+      if (kind == "L") begin
+        if ($sscanf(text, "L %h %d %c %h %h", a, size, sign, v, pc) != 5)
+          fail($sformatf("%s line %0d: cannot read", path, number));
+        o.sign = sign == "s";
+      end else if (kind == "S") begin
+        if ($sscanf(text, "S %h %d %h %h", a, size, v, pc) != 4) fail($sformatf("%s line %0d: cannot read", path, number));
+        o.sign = 0;
+      end else begin
+        fail($sformatf("%s line %0d: unknown record", path, number));
+        continue;
+      end
+      o.is_store = kind == "S";
+      o.addr = PA_W'(a);
+      o.size = 2'($clog2(size));
+      o.value = v;
+      o.pc = pc;
+      if (size != nbytes(o.size)) fail($sformatf("%s line %0d: size %0d", path, number, size));
+      ops.push_back(o);
+      lines[longint'(a >> 6)] = 1;
+    end
+    $fclose(fd);
+    foreach (lines[l]) line_pool.push_back(l);
+    presence_random();
+    pml_coh = 10;
+    pml_flush = 2;
+    $display("trace %s: %0d ops on %0d lines", path, ops.size(), line_pool.size());
+
+    t0 = cyc;
+    while (next < ops.size() || !program_idle()) begin
+      while (next < ops.size() && gen_seq - ret_seq < RING / 2) begin
+        int s = push_op(ops[next].is_store, ops[next].addr, ops[next].size, ops[next].sign, ops[next].value);
+        prog[slot(s)].pc = ops[next].pc;
+        if (!ops[next].is_store) begin
+          prog[slot(s)].has_expect = 1;
+          prog[slot(s)].expect_value = ops[next].value;
+          loads++;
+        end
+        next++;
+      end
+      if (cyc - t0 > 40 * ops.size() + 20000) fail("trace did not finish");
+      tick();
+    end
+    if (st_loads != loads) fail($sformatf("%0d loads retired, the trace has %0d", st_loads, loads));
   endtask
 
   // address generation faults and L1D errors
@@ -1285,8 +1916,24 @@
     if (st_exc != n) fail($sformatf("%0d exceptions taken, %0d expected", st_exc, n));
   endtask
 
+  function automatic bit speculative_by_name(string name);
+    int n = name.len();
+    if (n > 5 && name.substr(n - 5, n - 1) == "_spec") return 1;
+    if (n > 6 && name.substr(0, 5) == "spike_") return 1;
+    case (name)
+      "throughput", "flush_linked_store", "meet_store_addr", "latency_flush_request", "review_forward_source",
+          "review_forward_marked", "review_split_load", "order_invalidate", "latency_line_crossing", "page_crossing":
+        return 1;
+      default: return 0;
+    endcase
+  endfunction
+
   task automatic run_test();
     bit counts = test_name != "regs";
+    int mode;
+    conservative = !speculative_by_name(test_name);
+    if ($value$plusargs("CONSERVATIVE=%d", mode)) conservative = mode != 0;
+    else if ($test$plusargs("CONSERVATIVE")) conservative = 1;
     if (counts) start();
     else begin
       quiet();
@@ -1325,8 +1972,25 @@
       "rob_wrap": t_rob_wrap();
       "reset_traffic": t_reset_traffic();
       "regs": t_regs();
-      "line_crossing_exception": t_line_crossing();
+      "line_crossing": t_line_crossing();
       "exceptions": t_exceptions();
+      "rand_basic_spec": t_rand(0, 1);
+      "rand_mixed_spec": t_rand(1, 1);
+      "rand_flush_spec": t_rand(2, 1);
+      "rand_misaligned_spec": t_rand(3, 1);
+      "rand_inline_spec": t_rand(4, 1);
+      "rand_nonalias_spec": t_rand_nonalias();
+      "rand_remote_spec": t_rand_remote();
+      "flush_linked_store": t_flush_linked();
+      "meet_store_addr": t_meet_store_addr();
+      "latency_flush_request": t_lat_flush_request();
+      "latency_line_crossing": t_lat_line_crossing();
+      "review_forward_source": t_fwd_source();
+      "review_forward_marked": t_fwd_marked();
+      "review_split_load": t_split_load();
+      "order_invalidate": t_order_inval();
+      "page_crossing": t_page_crossing();
+      "spike_list", "spike_memmove", "spike_mixed", "spike_recurse": t_spike(test_name.substr(6, test_name.len() - 1));
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks(counts, 1);
