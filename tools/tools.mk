@@ -1,0 +1,25 @@
+# simulator
+# SIM_RANDOM_STATE is a printf format taking the seed and the module that starts from random state.
+SIM_NAME := poppy
+SIM := poppy sim --threads 1
+SIM_SEED := --seed
+SIM_RANDOM_STATE := --two-state=random:%s --two-state-module %s
+SIM_ERROR := ^ERROR:
+export SIM_NAME SIM SIM_SEED SIM_RANDOM_STATE SIM_ERROR
+
+# elaboration check
+# The run record tells how the run ended, so a crash or a refused option cannot read as a pass.
+ELAB := gatesyn
+ELAB_RULES := --rules chip --no-latches
+
+define elab_check
+mkdir -p $(3)
+rm -f $(3)/record.json
+$(ELAB) --run-record $(3)/record.json lint --top $(1) $(ELAB_RULES) -F $(2) > $(3)/elab.log 2>&1 || true
+cat $(3)/elab.log
+grep -q '"end": "pass"' $(3)/record.json
+grep -q '"errors": 0,' $(3)/record.json
+! grep -q '^ERROR' $(3)/elab.log
+endef
+
+TEAM_TOOLS := poppy gatesyn
