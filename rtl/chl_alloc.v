@@ -201,22 +201,22 @@ module chl_alloc (
 
   function [LQ_IDX_W-1:0] lq_encode;
     input [LQ_ENTRIES-1:0] onehot;
-    integer entry;
+    integer bit_index;
     begin
       lq_encode = {LQ_IDX_W{1'b0}};
-      for (entry = 0; entry < LQ_ENTRIES; entry = entry + 1) begin
-        if (onehot[entry]) lq_encode = lq_encode | entry[LQ_IDX_W-1:0];
+      for (bit_index = 0; bit_index < LQ_ENTRIES; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) lq_encode = lq_encode | bit_index[LQ_IDX_W-1:0];
       end
     end
   endfunction
 
   function [SQ_IDX_W-1:0] sq_encode;
     input [SQ_ENTRIES-1:0] onehot;
-    integer entry;
+    integer bit_index;
     begin
       sq_encode = {SQ_IDX_W{1'b0}};
-      for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
-        if (onehot[entry]) sq_encode = sq_encode | entry[SQ_IDX_W-1:0];
+      for (bit_index = 0; bit_index < SQ_ENTRIES; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) sq_encode = sq_encode | bit_index[SQ_IDX_W-1:0];
       end
     end
   endfunction

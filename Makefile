@@ -1,0 +1,67 @@
+include tools/tools.mk
+
+BUILD := build
+JOBS := $(shell nproc)
+TOP := chl_lsq
+RTL_LIST := rtl/chl_lsq.f
+
+VERILATOR := verilator
+SLANG := slang
+FORMATTER := verible-verilog-format
+OPEN_TOOLS := $(VERILATOR) $(SLANG) $(FORMATTER) shuf timeout xargs perl
+
+# shipped builds
+LINT_BUILDS := mdp1_coal1 mdp1_coal0 mdp0_coal1 mdp0_coal0 reduced
+PARAMS_mdp1_coal1 := MDP_EN=1 SB_COALESCE=1
+PARAMS_mdp1_coal0 := MDP_EN=1 SB_COALESCE=0
+PARAMS_mdp0_coal1 := MDP_EN=0 SB_COALESCE=1
+PARAMS_mdp0_coal0 := MDP_EN=0 SB_COALESCE=0
+PARAMS_reduced := LQ_ENTRIES=16 SQ_ENTRIES=8 SB_ENTRIES=4 MDP_ENTRIES=64
+
+# compiler cache for the simulator builds, shared by the tests and the mutants
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+
+# verilator, or sim for the simulator named in tools/
+MUTANT_SIM := verilator
+
+TEST_SUITES := \
+	--suite dv/tb.f tb chl_lsq dv/tests/tests.txt \
+	--suite dv/unit/sq/sq.f tb_sq chl_sq dv/unit/sq/tests.txt
+
+.PHONY: all lint format test elab model mutants tools clean $(addprefix lint-,$(LINT_BUILDS))
+
+all: lint test elab
+
+tools:
+	@for tool in $(TEAM_TOOLS) $(OPEN_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH" >&2; exit 1; }; \
+	done
+
+lint: $(addprefix lint-,$(LINT_BUILDS)) format
+
+$(addprefix lint-,$(LINT_BUILDS)): lint-%:
+	@echo "lint $*"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)/lint/$* \
+	  rtl/lint/verilator.vlt -F $(RTL_LIST) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) --quiet -Wextra -Werror --top $(TOP) -F $(RTL_LIST) -F rtl/lint/slang.f \
+	  $(addprefix -G ,$(PARAMS_$*))
+
+format:
+	@status=0; for file in rtl/*.v rtl/include/*.vh; do \
+	  $(FORMATTER) --verify $$file || status=1; \
+	done; exit $$status
+
+test:
+	dv/run_tests.sh --jobs $(JOBS) --build $(BUILD)/test $(TEST_SUITES)
+
+elab:
+	$(call elab_check,$(TOP),$(RTL_LIST),$(BUILD)/elab)
+
+model:
+	dv/model/run.sh
+
+mutants:
+	dv/mutants/run.sh --jobs $(JOBS) --build $(BUILD)/mutants --sim $(MUTANT_SIM)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+-F ../../../rtl/chl_lsq.f
+tb_sq.sv

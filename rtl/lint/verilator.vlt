@@ -1,0 +1,39 @@
+`verilator_config
+
+// every unit includes the whole constant set and uses part of it
+lint_off -rule UNUSEDPARAM -file "*/include/chl_defs.vh" -match "*"
+
+// coherence requests are accepted but marking is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'coh_*"
+
+// second-page numbers serve line-crossing accesses, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/chl_ldpipe.v" -match "*'la_ppn2'*"
+
+// every load waits on an unknown older address until speculation is built
+lint_off -rule UNUSEDSIGNAL -file "*/chl_ldpipe.v" -match "*'reg_conservative'*"
+
+// the forward source, passed-S1 flag and PC index feed the reverse search and the predictor
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'lq_pcidx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'lq_passed_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'lq_fwd_*"
+
+// the predictor is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'reg_mdp_*"
+
+// atomics, fences and coalescing at the store buffer are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'l1at_*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'reg_coalesce_disable'*"
+lint_off -rule UNUSEDPARAM -file "*/chl_sb.v" -match "*'SB_COALESCE'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'sb_empty'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'rob_head'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_rob'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_op'*"
+
+// split stores are refused with an exception until line-crossing accesses are built
+lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_split'*"
+
+// the tail pointers are exported for the bound allocation checker only
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_tail'*"
+
+// the commit port carries the load count too, which the store buffer does not need
+lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'cm_ld_cnt'*"
