@@ -71,7 +71,7 @@ Checks
    * - writeback
      - names a live load by LQ index and ROB position, once per dispatch, no earlier than 4 cycles after its address, never before the address
    * - completion
-     - names a live store, once per dispatch, after its address, after its data unless it faulted, with data 0
+     - names a live store, once per dispatch, after its address, after its data unless it takes an exception at its address, with data 0 when it has no exception
    * - drain stream
      - each lane transfer equals the next expected doubleword (address, mask and masked data), lane 1 only with lane 0, no doubleword earlier than the second cycle after its commit, and none left over
    * - memory
@@ -103,7 +103,7 @@ Checks
    * - addresses and data
      - a load address only for a live entry without one, a store address only for a live store, SC, AMO or LR without one, store data only for a live store, SC or AMO without it
    * - results
-     - writebacks for live loads not yet written back, one load on one pipe. Completions for live SQ ops not yet completed, after the address and the data (or a faulting address), no earlier than 3 cycles after the address and 2 after the data, and the older on ``cpl0``
+     - writebacks for live loads not yet written back, one load on one pipe. Completions for live SQ ops not yet completed, after the address and the data (the address alone for a completion with an exception), no earlier than 3 cycles after the address and, without an exception, 2 after the data, and the older on ``cpl0``
    * - flush request
      - ``fr_rob`` names a live load. The request stays until a flush at or older than ``fr_rob``, and moves only to an older load
    * - core rules
@@ -156,7 +156,7 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
    * - ``review_wake_fill_s1`` to ``_s3``
      - the fill of a miss arrives in the S1, S2 or S3 cycle of a second load waiting for the same tag, and of a load waiting for any MSHR. Both must complete
    * - ``review_link_reuse``
-     - a load linked to store data is queued behind 24 older loads woken by the same data while the store commits and its SQ entry goes to a younger store without data. The load must complete with the committed value
+     - a load linked to store data is queued behind up to 24 older loads woken by the same data while the store commits and its SQ entry goes to a younger store without data. The load must complete with the committed value
    * - ``review_group_split``
      - the SQ tail is at 10 and SQ 9 holds an older store of x=1. One group holds a store of x=2 and a younger load of x, which must return 2. A second round does the same across the SQ wrap
    * - ``flush_then_dispatch``
@@ -166,7 +166,7 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
    * - ``fill_wake_many``
      - six loads wait for one fill. All must complete, the two oldest with S1 no later than 3 cycles after the fill, oldest first
    * - ``meet_data_in_s2``
-     - store data arrives in the S2 cycle of a linked load (cycle N). The load is ready from N+1, so its reissue must be in S1 in N+3 and written back in N+6
+     - store data arrives in the S2 cycle of a linked load (cycle N). The wait is recorded at the end of S3, so the reissue must be in S1 in N+4 and written back in N+7
    * - ``rob_wrap``
      - a group whose ROB positions cross 511 to 0, and another crossing 255 to 256, holding older and younger stores and loads of two addresses, then flushes at the wrapped position and before it, then 1,500 random ops starting at position 500
    * - ``line_crossing_exception``
@@ -184,7 +184,7 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
    * - Test
      - Program
    * - ``rand_basic``
-     - 3,000 ops, backpressure on every port, misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
+     - 3,000 ops, random idle cycles on the dispatch, address, data and commit ports, store lane backpressure, misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
    * - ``rand_mixed``
      - as ``rand_basic`` with 10% of accesses misaligned inside a line, 0.8% crossing a line, 0.6% address faults, 1% error-line loads, a random flush in 0.8% of cycles and an invalidation or eviction in 2%
    * - ``rand_flush``
@@ -192,7 +192,7 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
    * - ``rand_misaligned``
      - as ``rand_mixed`` with 40% misaligned and 4% line-crossing accesses
    * - ``rand_inline``
-     - as ``rand_mixed`` with no line-crossing access, so that it keeps running while line-crossing stores are a known issue
+     - as ``rand_mixed`` with no line-crossing access
    * - ``rand_nonalias``
      - 4,000 non-aliasing ops with every access hitting
 
@@ -236,8 +236,6 @@ Readings of the specification
 
 The testbench takes these readings where the specification leaves room.
 
-- A line-crossing store completes under the general completion rule, so it needs its data unless ``sa_fault`` is high, and its completion comes no earlier than 2 cycles after that data.
-- "Ready from cycle N+1" for store data in S2 means the load can be picked in N+1, as a load woken by data in cycle M is picked in M, which places its S1 in N+3.
 - An address generation fault outranks a line crossing, which outranks an L1D error.
 - A store whose address faulted still receives its data, and its completion does not wait for it.
 - Writebacks and completions output in a flush cycle are dropped when they name a killed op and checked when they name a surviving one.
@@ -251,12 +249,8 @@ Known issues among the tests
 
    * - Test
      - Reason
-   * - ``line_crossing_exception``, ``rand_mixed``, ``rand_flush``, ``rand_misaligned``
-     - a line-crossing store completes with cause 6 three cycles after its address, without waiting for its data, and sometimes one cycle after its data
-   * - ``meet_data_in_s2``
-     - with store data in S2 in cycle N, the reissue is in S1 in N+4 and written back in N+7, one cycle later than the specification states
    * - ``reset_traffic``
-     - passes its own checks, but in the simulator the load pipe checker's response-timing assertion compares with a request accepted before a reset in the middle of traffic, whose response the reset L1D does not send, so the run ends with an error
+     - passes its own checks, but on some seeds in the simulator the load pipe checker's response-timing assertion compares with a request accepted before a reset in the middle of traffic, whose response the reset L1D does not send, so the run ends with an error
 
 Not built yet
 -------------

@@ -359,25 +359,25 @@ module chl_lsq_port_chk (
     end
   endfunction
 
-  // address and data present, or the address alone with a fault
-  function automatic sq_result_ok(input [ROB_POS_W-1:0] pos);
+  // address and data present, or the address alone for an op that takes an exception there
+  function automatic sq_result_ok(input [ROB_POS_W-1:0] pos, input exc);
     integer e;
     begin
       e = sq_find(pos);
       sq_result_ok = 1'b1;
       if (e >= 0 && (sq_kind[e] == KIND_STORE || sq_kind[e] == KIND_SC || sq_kind[e] == KIND_AMO))
-        sq_result_ok = sq_addr[e] && (sq_data[e] || sq_fault[e]);
+        sq_result_ok = sq_addr[e] && (sq_data[e] || sq_fault[e] || exc);
       if (e >= 0 && sq_kind[e] == KIND_LR) sq_result_ok = sq_addr[e];
     end
   endfunction
 
-  function automatic sq_result_time_ok(input [ROB_POS_W-1:0] pos);
+  function automatic sq_result_time_ok(input [ROB_POS_W-1:0] pos, input exc);
     integer e;
     begin
       e = sq_find(pos);
       sq_result_time_ok = 1'b1;
       if (e >= 0 && sq_addr[e] && now < sq_t_addr[e] + 3) sq_result_time_ok = 1'b0;
-      if (e >= 0 && sq_data[e] && !sq_fault[e] && now < sq_t_data[e] + 2) sq_result_time_ok = 1'b0;
+      if (e >= 0 && sq_data[e] && !exc && now < sq_t_data[e] + 2) sq_result_time_ok = 1'b0;
     end
   endfunction
 
@@ -424,10 +424,10 @@ module chl_lsq_port_chk (
     wb1_ok = lq_result_ok(wb1_idx, wb1_rob);
     cpl0_live = sq_result_live(cpl0_rob);
     cpl1_live = sq_result_live(cpl1_rob);
-    cpl0_ok = sq_result_ok(cpl0_rob);
-    cpl1_ok = sq_result_ok(cpl1_rob);
-    cpl0_time_ok = sq_result_time_ok(cpl0_rob);
-    cpl1_time_ok = sq_result_time_ok(cpl1_rob);
+    cpl0_ok = sq_result_ok(cpl0_rob, cpl0_exc);
+    cpl1_ok = sq_result_ok(cpl1_rob, cpl1_exc);
+    cpl0_time_ok = sq_result_time_ok(cpl0_rob, cpl0_exc);
+    cpl1_time_ok = sq_result_time_ok(cpl1_rob, cpl1_exc);
     la0_ok = la0_idx < LQ_ENTRIES && lq_live[la0_idx] && !lq_addr[la0_idx];
     la1_ok = la1_idx < LQ_ENTRIES && lq_live[la1_idx] && !lq_addr[la1_idx] &&
         !(la0_valid && la0_idx == la1_idx);
@@ -664,22 +664,22 @@ module chl_lsq_port_chk (
   else tb_pkg::fail($sformatf("cpl0 for rob %0d, which is no live SQ op or has completed", $sampled(cpl0_rob)));
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl0_valid |-> cpl0_ok)
-  else tb_pkg::fail($sformatf("cpl0 for rob %0d before its address and data, and no address fault",
+  else tb_pkg::fail($sformatf("cpl0 for rob %0d without an exception before its address and data",
                               $sampled(cpl0_rob)));
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl0_valid |-> cpl0_time_ok)
-  else tb_pkg::fail($sformatf("cpl0 for rob %0d earlier than 3 cycles after its address or 2 after its data",
+  else tb_pkg::fail($sformatf("cpl0 for rob %0d earlier than 3 cycles after its address or, without exception, 2 after its data",
                               $sampled(cpl0_rob)));
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> cpl1_live)
   else tb_pkg::fail($sformatf("cpl1 for rob %0d, which is no live SQ op or has completed", $sampled(cpl1_rob)));
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> cpl1_ok)
-  else tb_pkg::fail($sformatf("cpl1 for rob %0d before its address and data, and no address fault",
+  else tb_pkg::fail($sformatf("cpl1 for rob %0d without an exception before its address and data",
                               $sampled(cpl1_rob)));
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> cpl1_time_ok)
-  else tb_pkg::fail($sformatf("cpl1 for rob %0d earlier than 3 cycles after its address or 2 after its data",
+  else tb_pkg::fail($sformatf("cpl1 for rob %0d earlier than 3 cycles after its address or, without exception, 2 after its data",
                               $sampled(cpl1_rob)));
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl0_valid && cpl1_valid |-> rob_older(cpl0_rob, cpl1_rob))

@@ -85,7 +85,6 @@ package tb_pkg;
   int flush_at = -1;
   bit flush_drop;
   int last_flush_cyc = -1;
-  int last_flush_victim = -1;
 
   // address generation
   int addr_delay_min = 1;
@@ -182,7 +181,7 @@ package tb_pkg;
   int xfer_first = -1;
   int xfer_last = 0;
 
-  // l1d requests seen, for directed tests
+  // l1d request log
   typedef struct {
     int cyc;
     int pipe;
@@ -260,7 +259,7 @@ package tb_pkg;
     return -1;
   endfunction
 
-  // committed doublewords in commit order, as the store buffer must drain them
+  // expected drain stream
   typedef struct {
     longint dw;
     bit [7:0] mask;
@@ -316,7 +315,7 @@ package tb_pkg;
     return (outer <= inner) && (inner + ni <= outer + no);
   endfunction
 
-  // exception the reference model expects for an op, if any
+  // expected exception
   function automatic bit expected_exc(int s, output bit [4:0] cause);
     cause = 0;
     if (prog[slot(s)].fault) begin

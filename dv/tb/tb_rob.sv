@@ -193,7 +193,7 @@ module tb_rob
     return fl_valid && !rob_older(pos, fl_rob);
   endfunction
 
-  // address, store address and store data transfers
+  // address and data transfers
   task automatic take_load_addr(int pipe, bit [LQ_IDX_W-1:0] idx);
     int s = lq_seq[idx];
     track_t t;
@@ -330,7 +330,7 @@ module tb_rob
     if (l1st0_valid && l1st0_ready && l1st1_valid && !l1st1_ready) st_lane1_held++;
   endtask
 
-  // commit: the reference model checks every load here
+  // commit and reference check
   task automatic retire(int s);
     bit [4:0] cause;
     if (s != ret_seq) fail($sformatf("commit out of order at op %0d, head is op %0d", s, ret_seq));
@@ -387,7 +387,7 @@ module tb_rob
     end
   endtask
 
-  // flush: kill, then keep, regenerate or drop the excepting op
+  // flush
   task automatic kill(int s);
     if (prog[slot(s)].is_store) begin
       if (sq_seq[prog[slot(s)].idx] == s) sq_seq[prog[slot(s)].idx] = -1;
@@ -401,7 +401,6 @@ module tb_rob
     if (!fl_valid) return;
     st_flush++;
     last_flush_cyc = cyc;
-    last_flush_victim = fl_victim;
     if (fl_victim == ret_seq) st_flush_head++;
     if (fl_kind == FLUSH_REQUEST) st_flush_request++;
     if (fl_kind == FLUSH_EXC) begin
@@ -451,7 +450,7 @@ module tb_rob
     end
   endtask
 
-  // fixed-latency check: an L1D hit or a full forward writes back 4 cycles after the address
+  // fixed-latency check
   function automatic bit fast_outcome(track_t t, output bit fwd);
     int s = t.seq;
     int n = nbytes(prog[slot(s)].size);

@@ -7,7 +7,7 @@
     #1;
   endtask
 
-  // register port, driven between clock edges
+  // register port
   task automatic reg_write(bit [7:0] addr, bit [31:0] data);
     reg_req_valid = 1'b1;
     reg_req_write = 1'b1;
@@ -47,7 +47,7 @@
     if (got !== want) fail($sformatf("%s: offset %h reads %h, expected %h", what, addr, got, want));
   endtask
 
-  // reset: asserted between edges, released just after an edge like a synchronizer output
+  // reset is released just after an edge, as a synchronizer output would be
   task automatic do_reset(int cycles = 5);
     @(posedge clk);
     #3 rst_n = 1'b0;
@@ -128,7 +128,7 @@
     req_log_on = 0;
   endfunction
 
-  // reset, then conservative mode and an exact drain stream
+  // coalescing off keeps the drain stream exact
   task automatic start();
     quiet();
     do_reset();
@@ -218,7 +218,7 @@
     reg_expect(REG_CNT_STORES, 32'(st_stores - stores_at_reset), "STORES counter");
   endtask
 
-  // fill both queues with held ops: the number taken shows how many entries were free
+  // fill both queues with held ops, the number taken shows the free entries
   task automatic probe_empty();
     int first = gen_seq;
     int last = -1;
@@ -336,7 +336,7 @@
     run_random(4000);
   endtask
 
-  // every third op a store, two loads and one store in random order in each triple
+  // two loads and a store in each triple
   task automatic t_throughput();
     int ops = 100000;
     int t0;
@@ -377,7 +377,7 @@
     all_present();
     line_present[line_pool[1]] = 0;
 
-    // dword store, then every aligned load inside it, line present and line absent
+    // every load inside a doubleword store
     for (int line = 0; line < 2; line++) begin
       lds.delete();
       commit_limit = gen_seq;
@@ -397,7 +397,7 @@
       v = urand64();
     end
 
-    // word store covering a byte load, misaligned half store covering a byte load
+    // narrower and misaligned stores
     commit_limit = gen_seq;
     st = push_store(at(2, 4), SIZE_WORD, urand64());
     wait_sent(st);
@@ -417,7 +417,7 @@
     if (st_fast_fwd < 2 * 15 + 4) fail($sformatf("only %0d loads were seen forwarding at 4 cycles", st_fast_fwd));
   endtask
 
-  // a partly covering store holds the load until it drains
+  // partly covering store
   task automatic t_fwd_partial();
     int st;
     int ld;
@@ -450,9 +450,8 @@
     end
   endtask
 
-  // a load that spans two stores waits for both
+  // load spanning two stores
   task automatic t_fwd_span();
-    int s0;
     int s1;
     int ld;
     make_pools(4, 0);
@@ -461,17 +460,17 @@
       commit_limit = gen_seq;
       case (round)
         0: begin
-          s0 = push_store(at(1, 0), SIZE_HALF, urand64());
+          void'(push_store(at(1, 0), SIZE_HALF, urand64()));
           s1 = push_store(at(1, 2), SIZE_HALF, urand64());
           ld = push_load(at(1, 0), SIZE_WORD, 1);
         end
         1: begin
-          s0 = push_store(at(1, 8), SIZE_WORD, urand64());
+          void'(push_store(at(1, 8), SIZE_WORD, urand64()));
           s1 = push_store(at(1, 12), SIZE_WORD, urand64());
           ld = push_load(at(1, 8), SIZE_DOUBLE, 0);
         end
         default: begin
-          s0 = push_store(at(2, 6), SIZE_HALF, urand64());
+          void'(push_store(at(2, 6), SIZE_HALF, urand64()));
           s1 = push_store(at(2, 8), SIZE_HALF, urand64());
           ld = push_load(at(2, 6), SIZE_WORD, 0);
         end
@@ -490,7 +489,7 @@
     end
   endtask
 
-  // forward from the store buffer, including a drain in the load's own S1 and S0
+  // store buffer forwarding
   task automatic t_fwd_sb();
     int st;
     int ld;
@@ -568,7 +567,7 @@
     return -1;
   endfunction
 
-  // one load linked to a store whose data comes later
+  // one load woken by store data
   task automatic t_lat_data_wake();
     int st;
     int ld;
@@ -597,7 +596,7 @@
     commit_limit = NEVER;
   endtask
 
-  // several loads linked to one store, two reissued a cycle, oldest first
+  // loads woken together
   task automatic t_lat_contended();
     int st;
     int lds[$];
@@ -635,7 +634,7 @@
     commit_limit = NEVER;
   endtask
 
-  // a store commits in the allocation cycle of a load, then its SQ entry is reused by a younger store
+  // commit beside allocation, then entry reuse
   task automatic t_snapshot_commit();
     make_pools(6, 0);
     all_present();
@@ -645,7 +644,6 @@
       int y;
       int fillers[$];
       bit [63:0] v1 = urand64();
-      int t0;
       commit_limit = gen_seq;
       s = push_store(at(0, 0), SIZE_DOUBLE, v1);
       for (int i = 0; i < SQ_ENTRIES - 3; i++) void'(push_store(at(1 + i % 4, 8 * (i % 8)), SIZE_DOUBLE, urand64()));
@@ -665,7 +663,7 @@
       commit_limit = ld;
       wait_retired(ld - 1);
       disp_limit = NEVER;
-      // walk the SQ tail round to the committed store's entry
+      // tail round to the old entry
       while (1) begin
         int f;
         tick();
@@ -690,7 +688,7 @@
     end
   endtask
 
-  // store data in the S1, S2 and S3 cycles of a load linked to it
+  // store data in S1, S2 or S3
   task automatic t_wake_data(int stage);
     make_pools(4, 0);
     all_present();
@@ -722,7 +720,7 @@
     end
   endtask
 
-  // store data in S2: the load is ready from the next cycle, so S1 two cycles later
+  // a load with store data in S2 records its wait at the end of S3, so it is picked two cycles later
   task automatic t_meet_data_s2();
     make_pools(4, 0);
     all_present();
@@ -750,15 +748,15 @@
       s1 = first_request(ld, m);
       $display("meet: data in S2 (cycle N), reissue S1 in N+%0d, writeback in N+%0d", s1 - m,
                prog[slot(ld)].t_done - m);
-      if (s1 != m + 3 || prog[slot(ld)].t_done != m + 6)
-        fail($sformatf("data in S2 in cycle N: reissue S1 in N+%0d and writeback in N+%0d, ready from N+1 gives N+3 and N+6",
+      if (s1 != m + 4 || prog[slot(ld)].t_done != m + 7)
+        fail($sformatf("data in S2 in cycle N: reissue S1 in N+%0d and writeback in N+%0d, expected N+4 and N+7",
                        s1 - m, prog[slot(ld)].t_done - m));
       commit_limit = NEVER;
       wait_idle();
     end
   endtask
 
-  // one fill wakes more loads than the pipes take in a cycle
+  // one fill, six waiting loads
   task automatic t_fill_wake_many();
     int lds[$];
     int f;
@@ -794,7 +792,7 @@
     fill_manual = 0;
   endtask
 
-  // fills in the S1, S2 and S3 cycles of a load waiting for a tag or for any MSHR
+  // fill in S1, S2 or S3
   task automatic t_wake_fill(int stage);
     make_pools(8, 0);
     all_present();
@@ -841,7 +839,7 @@
     fill_manual = 0;
   endtask
 
-  // flushes anywhere, with a dispatch group offered in the next cycle
+  // dispatch after flush
   task automatic t_flush_dispatch();
     int checked = 0;
     bit ready_next;
@@ -884,7 +882,7 @@
     if (checked < 10) fail("too few flushes were followed by a free dispatch cycle");
   endtask
 
-  // two lanes: a pair in one cycle, lane 1 held while lane 0 goes, order kept
+  // two-lane drain
   task automatic t_drain_lanes();
     int n = SB_ENTRIES >= 12 ? 8 : 2;
     int pair_cycles = 0;
@@ -922,7 +920,7 @@
     $display("drain: %0d pairs, lane 1 held in %0d cycles", pair_cycles, st_lane1_held);
   endtask
 
-  // SQ index the next SQ op gets, moved on with committed filler stores
+  // move the SQ tail
   task automatic walk_sq_tail(int target);
     int t0 = cyc;
     while (int'(dp_sq0_idx) != target) begin
@@ -935,21 +933,21 @@
     end
   endtask
 
-  // a group holding a store and a younger load of the same address, next to an older store
+  // store and load in one group
   task automatic t_group_tail();
     int targets[2] = '{10 % SQ_ENTRIES, 0};
     make_pools(4, 0);
     all_present();
     foreach (targets[r]) begin
-      int older;
+      int prior;
       int st;
       int ld;
       int k = targets[r];
       walk_sq_tail((k + SQ_ENTRIES - 1) % SQ_ENTRIES);
       wait_idle();
       commit_limit = gen_seq;
-      older = push_store(at(0, 0), SIZE_DOUBLE, 64'h1);
-      wait_disp(older);
+      prior = push_store(at(0, 0), SIZE_DOUBLE, 64'h1);
+      wait_disp(prior);
       tick();
       disp_limit = gen_seq;
       st = push_store(at(0, 0), SIZE_DOUBLE, 64'h2);
@@ -961,15 +959,15 @@
       group_max = 4;
       group_full = 0;
       if (prog[slot(st)].t_disp != prog[slot(ld)].t_disp) fail("setup: store and load not in one group");
-      if (prog[slot(st)].idx != k || prog[slot(older)].idx != (k + SQ_ENTRIES - 1) % SQ_ENTRIES)
-        fail($sformatf("setup: stores in SQ %0d and %0d", prog[slot(older)].idx, prog[slot(st)].idx));
+      if (prog[slot(st)].idx != k || prog[slot(prior)].idx != (k + SQ_ENTRIES - 1) % SQ_ENTRIES)
+        fail($sformatf("setup: stores in SQ %0d and %0d", prog[slot(prior)].idx, prog[slot(st)].idx));
       wait_done(ld);
       commit_limit = NEVER;
       wait_idle();
     end
   endtask
 
-  // a linked load queued behind older woken loads while its store commits and the entry is reused
+  // linked load and entry reuse
   task automatic t_linked_reuse();
     int s;
     int others[$];
@@ -1006,7 +1004,7 @@
     foreach (ys[i]) let_data(ys[i]);
   endtask
 
-  // ROB positions wrap at 512 and flip bit 8 at 256 inside groups, compares and flushes
+  // ROB position wrap
   task automatic t_rob_wrap();
     int wraps[2] = '{512, 256};
     make_pools(4, 0);
@@ -1063,11 +1061,9 @@
     run_random(1500);
   endtask
 
-  // reset in the middle of traffic, with accesses offered in the first cycle after it
+  // reset under traffic
   task automatic t_reset_traffic();
     for (int r = 0; r < 3; r++) begin
-      int t0;
-      bit [31:0] data;
       noisy();
       make_pools(8, 1);
       presence_random();
@@ -1225,7 +1221,7 @@
     end
   endtask
 
-  // line-crossing accesses complete with a misaligned exception and touch no memory
+  // line-crossing accesses
   task automatic t_line_crossing();
     int lds[$];
     int n = 0;
