@@ -279,7 +279,7 @@ module chl_ldpipe_chk (
   else $error("ldpipe: S1 search with a byte range that leaves the line");
 
   a_response_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) l1_rsp_valid == $past(l1_accept, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(rst_n, 2) |-> l1_rsp_valid == $past(l1_accept, 2))
   else $error("ldpipe: L1D response not exactly two cycles after an accepted request");
 
   // search results from the queues
