@@ -1,0 +1,59 @@
+lassign $argv top file_list sdc_file platform out_dir threads
+set parameters [lrange $argv 6 end]
+
+# slow corner, regular threshold
+foreach group {SEQ INVBUF SIMPLE AO OA} {
+  read_liberty [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
+}
+set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+read_lef $platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+
+# sources from the file list
+set list_dir [file dirname $file_list]
+set handle [open $file_list]
+set words [split [read $handle]]
+close $handle
+set options {}
+set sources {}
+foreach word $words {
+  if {[string match +incdir+* $word]} {
+    lappend options -include [file join $list_dir [string range $word 8 end]]
+  } elseif {$word ne ""} {
+    lappend sources [file join $list_dir $word]
+  }
+}
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl -top $top {*}$options {*}$sources
+
+# a combinational loop stops the run
+set_design_rules -no_loops -same_polarity
+set_reset_inputs rst_n
+set_thread_count $threads
+read_sdc $sdc_file
+synthesize
+
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_estimate > $out_dir/estimate.txt
+report_checks -path_count 50 -format end > $out_dir/endpoints.txt
+report_checks -slack_max 0 -path_count 100000 -format end > $out_dir/failing.txt
+
+set handle [open $out_dir/registers.txt w]
+puts $handle "flip-flops [llength [all_registers -edge_triggered]]"
+puts $handle "latches [llength [all_registers -level_sensitive]]"
+close $handle
+
+# paths by unit
+report_checks > $out_dir/path_worst.txt
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  > $out_dir/path_internal.txt
+report_checks -from [get_cells u_ldpipe*.lp_s1_*] \
+  -to [get_cells {u_ldpipe*.lp_s2_sq_* u_ldpipe*.lp_s2_unknown*}] > $out_dir/path_search.txt
+report_checks -from [get_cells u_lq.*] -to [get_cells u_replay.rp_lp*_s0_*] \
+  > $out_dir/path_pick.txt
+report_checks -to [get_cells u_lq.g_entry*.state*] > $out_dir/path_lq_state.txt
+report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
+  > $out_dir/path_rollback.txt
