@@ -65,3 +65,5 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+include tools/synth.mk
