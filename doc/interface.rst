@@ -732,4 +732,4 @@ Register map
      - 0
      - loads that waited for a predicted store
 
-Counters are 32 bits, wrap, count every event of their cycle (up to two), and load the written value on a write. A control bit change applies to loads that enter S1 after the write. A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.
+Counters are 32 bits and wrap. An event in cycle N (up to two of one kind) is added at the end of cycle N+1, so a read transferred in N+2 or later sees it. A write loads the written value, and the events added in the same cycle are lost. A control bit change applies to loads that enter S1 after the write. A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.

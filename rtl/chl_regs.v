@@ -142,6 +142,17 @@ module chl_regs (
     sb_cm_fire ? cm_ld_cnt : {CNT2_W{1'b0}}
   };
 
+  // events are registered before the add, because the pipe outcomes arrive late in their cycle
+  reg [COUNTERS*CNT2_W-1:0] counter_events_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_events_q <= {(COUNTERS * CNT2_W) {1'b0}};
+    end else begin
+      counter_events_q <= counter_events;
+    end
+  end
+
   // counters
   genvar counter;
   generate
@@ -155,7 +166,7 @@ module chl_regs (
         end else if (reg_write & hit) begin
           value <= reg_req_wdata;
         end else begin
-          value <= value + {{(REG_DATA_W - CNT2_W) {1'b0}}, counter_events[counter*CNT2_W+:CNT2_W]};
+          value <= value + {{(REG_DATA_W - CNT2_W) {1'b0}}, counter_events_q[counter*CNT2_W+:CNT2_W]};
         end
       end
 
