@@ -139,6 +139,10 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
      - a load that spans two stores (two halfwords, two words, two halfwords across a doubleword boundary). It writes back after the younger store drains
    * - ``fwd_store_buffer``
      - a committed store held in the store buffer serves a covered load in 4 cycles. A drain in the load's S1 still forwards, a drain in its S0 sends it to the L1D, and both write back in 4 cycles
+   * - ``fwd_store_buffer_pipe1``
+     - a committed store held in the store buffer (a doubleword on a present and on an absent line, a word at offset 4, a word at offset 1, a byte at offset 7) serves every load inside it, of each size at each byte offset, signed and unsigned, with the address sent on ``la1``. Each load must write back on ``wb1`` in 4 cycles. The second half repeats this while the same loads of another held doubleword run on ``la0``
+   * - ``sb_wrap_forward``
+     - two committed stores of one doubleword, the younger a doubleword or a word, are held in the store buffer while a load inside the younger store and a doubleword load search it. The first must forward the younger store's bytes in 4 cycles. The second must do the same when the younger store covers it, and otherwise write back only after the younger store drains. Each repetition starts from reset and first commits and drains 0 to ``SB_ENTRIES`` filler stores, with both shapes at every count, so that one repetition places the two stores on either side of the buffer's wrap point
    * - ``latency_hit``
      - one L1D hit. Prints ``latency: l1-hit 4 cycles`` and checks 4
    * - ``latency_forward``
@@ -167,6 +171,8 @@ Every test resets the unit, writes CTRL with CONSERVATIVE and COALESCE_DISABLE s
      - six loads wait for one fill. All must complete, the two oldest with S1 no later than 3 cycles after the fill, oldest first
    * - ``meet_data_in_s2``
      - store data arrives in the S2 cycle of a linked load (cycle N). The wait is recorded at the end of S3, so the reissue must be in S1 in N+4 and written back in N+7
+   * - ``conservative_wait``
+     - a load on each pipe in turn is placed behind older stores whose addresses are held: a store of another line, a store that covers the load, and two stores whose addresses arrive one at a time, the older last. Up to the last older address transfer (cycle A) the load makes at most one L1D request and does not write back, and it writes back between A+4 and A+7. REPLAY_ADDR must be exactly 1 higher and REPLAY_BANK unchanged, read during the wait and after the load commits. At the end REPLAY_DATA, REPLAY_MISS and REPLAY_OVERLAP must also be unchanged, and FORWARDS 1 higher when the store covers the load. Two more rounds transfer the covering store's address in the load's S1 cycle, and the load must wait for it and then forward
    * - ``rob_wrap``
      - a group whose ROB positions cross 511 to 0, and another crossing 255 to 256, holding older and younger stores and loads of two addresses, then flushes at the wrapped position and before it, then 1,500 random ops starting at position 500
    * - ``line_crossing_exception``
@@ -240,6 +246,7 @@ The testbench takes these readings where the specification leaves room.
 - A store whose address faulted still receives its data, and its completion does not wait for it.
 - Writebacks and completions output in a flush cycle are dropped when they name a killed op and checked when they name a surviving one.
 - CTRL bits 31 to 3 are written as 0 and not checked.
+- A store address transferred in cycle A is known from cycle A+1, so a load that waits only for it is ready by A+2 and written back by A+7.
 
 Known issues among the tests
 ----------------------------

@@ -528,6 +528,166 @@
     if (st_fast_fwd < 2) fail("no load was seen forwarding from the store buffer");
   endtask
 
+  function automatic bit forwarded_in_time(int s, int pipe);
+    return prog[slot(s)].done && !prog[slot(s)].exc && prog[slot(s)].done_pipe == pipe &&
+        prog[slot(s)].t_done == prog[slot(s)].t_addr + 4;
+  endfunction
+
+  // store buffer forwarding on load pipe 1
+  task automatic t_fwd_sb_pipe1();
+    int checked = 0;
+    make_pools(4, 0);
+    all_present();
+    line_present[line_pool[1]] = 0;
+    for (int round = 0; round < 10; round++) begin
+      bit beside = round >= 5;
+      int stores[$];
+      int lds[$];
+      bit [1:0] size;
+      int first;
+      bit [PA_W-1:0] base[2];
+      case (round % 5)
+        0, 1: begin
+          size = SIZE_DOUBLE;
+          first = 0;
+        end
+        2: begin
+          size = SIZE_WORD;
+          first = 4;
+        end
+        3: begin
+          size = SIZE_WORD;
+          first = 1;
+        end
+        default: begin
+          size = SIZE_BYTE;
+          first = 7;
+        end
+      endcase
+      base[1] = at(round % 5 < 2 ? round % 5 : 2, 8 * urand(0, 7));
+      base[0] = at(3, 8 * urand(0, 7));
+
+      // every load inside the store, both signs, and the same on pipe 0 in the second half
+      lane_hold = 1;
+      for (int pipe = 1; pipe >= (beside ? 0 : 1); pipe--)
+        stores.push_back(push_store(base[pipe] + PA_W'(first), size, urand64()));
+      for (int load_size = 0; load_size <= int'(size); load_size++)
+        for (int off = first; off + nbytes(2'(load_size)) <= first + nbytes(size); off++)
+          for (int sign = 0; sign < 2; sign++)
+            for (int pipe = 1; pipe >= (beside ? 0 : 1); pipe--) begin
+              int s = push_load(base[pipe] + PA_W'(off), 2'(load_size), 1'(sign));
+              prog[slot(s)].port = pipe;
+              hold(s);
+              lds.push_back(s);
+            end
+      wait_retired(stores[stores.size()-1]);
+      tick(3);
+      if (drain_q.size() != stores.size()) fail("setup: a store left the store buffer while the lanes were held");
+
+      foreach (lds[i]) let_addr(lds[i]);
+      foreach (lds[i]) wait_done(lds[i], 300);
+      foreach (lds[i]) begin
+        int s = lds[i];
+        int pipe = prog[slot(s)].port;
+        if (prog[slot(s)].addr_pipe != pipe)
+          fail($sformatf("setup: address of op %0d went on la%0d", s, prog[slot(s)].addr_pipe));
+        if (!forwarded_in_time(s, pipe))
+          fail($sformatf("op %0d (%0d-byte load at offset %0d, store of %0d bytes at offset %0d) written back on wb%0d in cycle %0d, address on la%0d in cycle %0d, expected a store buffer forward in 4 cycles",
+                         s, nbytes(prog[slot(s)].size), prog[slot(s)].addr[2:0], nbytes(size), first,
+                         prog[slot(s)].done_pipe, prog[slot(s)].t_done, pipe, prog[slot(s)].t_addr));
+        if (pipe == 1) checked++;
+      end
+      lane_hold = 0;
+      wait_idle();
+    end
+    $display("forward: %0d loads on pipe 1 forwarded from the store buffer in 4 cycles", checked);
+  endtask
+
+  // two entries of one doubleword across the store buffer wrap
+  task automatic t_sb_wrap_forward();
+    int fast = 0;
+    int waited = 0;
+    make_pools(4, 0);
+    all_present();
+    for (int repetition = 0; repetition < 2 * (SB_ENTRIES + 1); repetition++) begin
+      int k = repetition % (SB_ENTRIES + 1);
+      bit narrow = (k + repetition / (SB_ENTRIES + 1)) % 2 == 1;
+      int offset = 8 * urand(0, 7);
+      int first = narrow ? 4 * urand(0, 1) : 0;
+      int span = narrow ? 4 : 8;
+      bit [1:0] size = 2'(urand(0, narrow ? 2 : 3));
+      bit [63:0] v = urand64();
+      int older;
+      int younger;
+      int contained;
+      int whole;
+
+      // each repetition starts from reset, so k alone sets the entries used
+      if (repetition > 0) begin
+        wait_idle();
+        start();
+      end
+
+      // fillers through the lanes
+      for (int i = 0; i < k; i++) void'(push_store(at(1, 8 * (i % 8)), SIZE_DOUBLE, urand64()));
+      wait_idle();
+
+      // a four-entry buffer takes both stores only in one commit
+      lane_hold = 1;
+      commit_limit = gen_seq;
+      older = push_store(at(0, offset), SIZE_DOUBLE, v);
+      younger = push_store(at(0, offset + first), narrow ? SIZE_WORD : SIZE_DOUBLE, ~v);
+      contained = push_load(at(0, offset + first + nbytes(size) * urand(0, span / nbytes(size) - 1)), size,
+                            1'($urandom));
+      whole = push_load(at(0, offset), SIZE_DOUBLE, 1'($urandom));
+      hold(contained);
+      hold(whole);
+      wait_done(older);
+      wait_done(younger);
+      commit_limit = NEVER;
+      wait_retired(younger);
+      tick(2);
+      if (prog[slot(older)].t_commit != prog[slot(younger)].t_commit)
+        fail("setup: the two stores were not committed in one cycle");
+      if (drain_q.size() != 2) fail("setup: a store left the store buffer while the lanes were held");
+
+      // search with both entries held
+      let_addr(contained);
+      let_addr(whole);
+      wait_done(contained, 100);
+      if (narrow) begin
+        tick(12);
+        if (prog[slot(whole)].done)
+          fail($sformatf("doubleword load written back in cycle %0d while the younger word store was in the store buffer",
+                         prog[slot(whole)].t_done));
+      end else wait_done(whole, 100);
+      if (drain_q.size() != 2) fail("setup: a store drained while the lanes were held");
+      lane_hold = 0;
+      wait_done(whole);
+
+      if (!forwarded_in_time(contained, prog[slot(contained)].addr_pipe))
+        fail($sformatf("after %0d fillers, load inside the younger store written back on wb%0d in cycle %0d, address on la%0d in cycle %0d, expected a forward in 4 cycles",
+                       k, prog[slot(contained)].done_pipe, prog[slot(contained)].t_done, prog[slot(contained)].addr_pipe,
+                       prog[slot(contained)].t_addr));
+      fast++;
+      if (!narrow) begin
+        if (!forwarded_in_time(whole, prog[slot(whole)].addr_pipe))
+          fail($sformatf("after %0d fillers, doubleword load written back on wb%0d in cycle %0d, address on la%0d in cycle %0d, expected a forward in 4 cycles",
+                         k, prog[slot(whole)].done_pipe, prog[slot(whole)].t_done, prog[slot(whole)].addr_pipe,
+                         prog[slot(whole)].t_addr));
+        fast++;
+      end else begin
+        if (prog[slot(whole)].t_done <= prog[slot(younger)].t_drain[0])
+          fail($sformatf("after %0d fillers, doubleword load written back in cycle %0d, the younger store drained in cycle %0d",
+                         k, prog[slot(whole)].t_done, prog[slot(younger)].t_drain[0]));
+        waited++;
+      end
+      wait_idle();
+    end
+    $display("sb wrap: %0d repetitions, %0d loads forwarded in 4 cycles, %0d waited for a drain",
+             2 * (SB_ENTRIES + 1), fast, waited);
+  endtask
+
   task automatic t_lat_hit();
     int ld;
     make_pools(4, 0);
@@ -565,6 +725,15 @@
       if (req_log[i].cyc >= from && req_log[i].addr == prog[slot(s)].addr && req_log[i].size == prog[slot(s)].size)
         return req_log[i].cyc;
     return -1;
+  endfunction
+
+  function automatic int requests_between(int s, int from, int to);
+    int n = 0;
+    foreach (req_log[i])
+      if (req_log[i].cyc >= from && req_log[i].cyc <= to && req_log[i].addr == prog[slot(s)].addr &&
+          req_log[i].size == prog[slot(s)].size)
+        n++;
+    return n;
   endfunction
 
   // one load woken by store data
@@ -753,6 +922,101 @@
                        s1 - m, prog[slot(ld)].t_done - m));
       commit_limit = NEVER;
       wait_idle();
+    end
+  endtask
+
+  // load behind a store without an address
+  task automatic t_conservative_wait();
+    bit [7:0] counters[6] = '{REG_CNT_REPLAY_ADDR, REG_CNT_REPLAY_BANK, REG_CNT_REPLAY_DATA, REG_CNT_REPLAY_MISS,
+                              REG_CNT_REPLAY_OVERLAP, REG_CNT_FORWARDS};
+    string names[6] = '{"REPLAY_ADDR", "REPLAY_BANK", "REPLAY_DATA", "REPLAY_MISS", "REPLAY_OVERLAP", "FORWARDS"};
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 6; round++) begin
+      bit covered = round >= 2;
+      bit two = round == 3;
+      bit meet = round >= 4;
+      int pipe = round % 2;
+      bit [1:0] size = 2'(urand(0, 3));
+      bit [PA_W-1:0] addr = at(0, 8 * round + nbytes(size) * urand(0, 8 / nbytes(size) - 1));
+      bit [31:0] base[6];
+      bit [31:0] got;
+      int held[$];
+      int ld;
+      int last;
+      int n;
+      int a;
+      int requests;
+
+      // older stores with data, addresses held
+      commit_limit = gen_seq;
+      if (!covered || two) held.push_back(push_store(at(1, 8 * round), SIZE_DOUBLE, urand64()));
+      if (covered) held.push_back(push_store(at(0, 8 * round), SIZE_DOUBLE, urand64()));
+      foreach (held[i]) prog[slot(held[i])].addr_hold = 1;
+      ld = push_load(addr, size, 1'($urandom));
+      prog[slot(ld)].port = pipe;
+      hold(ld);
+      wait_disp(ld);
+      tick(3);
+      foreach (held[i]) if (!prog[slot(held[i])].data_sent) fail("setup: store data not sent");
+      foreach (counters[i]) reg_read(counters[i], base[i]);
+
+      let_addr(ld);
+      n = cyc;
+      if (meet) begin
+        // store address in the load's S1
+        tick();
+        let_addr(held[0]);
+        last = held[0];
+      end else begin
+        tick(12);
+        if (prog[slot(ld)].done) fail("load written back while an older store had no address");
+        reg_read(REG_CNT_REPLAY_ADDR, got);
+        if (got - base[0] != 1) fail($sformatf("REPLAY_ADDR rose by %0d while one load waited for an address", got - base[0]));
+        reg_read(REG_CNT_REPLAY_BANK, got);
+        if (got != base[1]) fail($sformatf("REPLAY_BANK rose by %0d while a load waited for an address", got - base[1]));
+
+        // the younger store first, the older one keeps the load waiting
+        if (two) begin
+          let_addr(held[1]);
+          tick(10);
+          if (prog[slot(ld)].done) fail("load written back while the older of two stores had no address");
+          requests = requests_between(ld, n, cyc);
+          if (requests > 1) fail($sformatf("load made %0d L1D requests while one older store had no address", requests));
+        end
+        let_addr(held[0]);
+        last = held[0];
+      end
+      a = cyc;
+      wait_done(ld, 100);
+
+      if (prog[slot(ld)].t_addr != n || prog[slot(last)].t_addr != a || prog[slot(ld)].addr_pipe != pipe)
+        fail($sformatf("setup: load address in cycle %0d on la%0d, store address in cycle %0d, wanted %0d on la%0d and %0d",
+                       prog[slot(ld)].t_addr, prog[slot(ld)].addr_pipe, prog[slot(last)].t_addr, n, pipe, a));
+      requests = requests_between(ld, n, a);
+      if (requests > 1)
+        fail($sformatf("load with its address on la%0d in cycle %0d made %0d L1D requests up to the store address in cycle %0d",
+                       pipe, n, requests, a));
+      if (prog[slot(ld)].t_done < a + 4 || (!meet && prog[slot(ld)].t_done > a + 7))
+        fail($sformatf("load written back in cycle %0d, last older store address in cycle %0d", prog[slot(ld)].t_done, a));
+      if (!covered && (first_request(ld, a + 1) < 0 || first_request(ld, a + 1) > a + 4))
+        fail($sformatf("load reissued with S1 in cycle %0d, last older store address in cycle %0d",
+                       first_request(ld, a + 1), a));
+      commit_limit = NEVER;
+      wait_idle();
+      tick(2);
+
+      // one address replay and nothing else
+      foreach (counters[i]) begin
+        int step = 0;
+        if (i == 0) step = 1;
+        if (i == 5) step = int'(covered);
+        reg_read(counters[i], got);
+        if (got - base[i] != 32'(step))
+          fail($sformatf("round %0d: %s rose by %0d, expected %0d", round, names[i], got - base[i], step));
+      end
+      $display("wait: round %0d, load on la%0d made %0d L1D request up to the last store address and was written back %0d cycles after it",
+               round, pipe, requests, prog[slot(ld)].t_done - a);
     end
   endtask
 
@@ -1305,6 +1569,8 @@
       "fwd_partial": t_fwd_partial();
       "fwd_span": t_fwd_span();
       "fwd_store_buffer": t_fwd_sb();
+      "fwd_store_buffer_pipe1": t_fwd_sb_pipe1();
+      "sb_wrap_forward": t_sb_wrap_forward();
       "latency_hit": t_lat_hit();
       "latency_forward": t_lat_forward();
       "latency_data_wake": t_lat_data_wake();
@@ -1319,6 +1585,7 @@
       "review_link_reuse": t_linked_reuse();
       "review_group_split": t_group_tail();
       "meet_data_in_s2": t_meet_data_s2();
+      "conservative_wait": t_conservative_wait();
       "fill_wake_many": t_fill_wake_many();
       "flush_then_dispatch": t_flush_dispatch();
       "drain_two_lanes": t_drain_lanes();
