@@ -45,7 +45,7 @@ First review
    * - S1 as first planned (address fan-out to the SQ, store buffer and LQ, 50-bit compare, circular youngest-older select, outcome, load-load pick, LQ write) takes about 3.0 ns against a 2.5 ns clock.
      - clock miss
      - S1 keeps only the search and the select. The outcome, the load-load check and the forward-source record move to S2, and the reverse search filters on the source in A2. The address register is duplicated, and the select is two leading-one detectors on a mask split at the load's own SQ position.
-     - synthesis of the full design (not run yet)
+     - ``make synth`` at full size: the S1 search and select path has 621 ps of slack at 2.5 ns (static timing, before layout)
    * - Three loads linked to one store, or older loads woken by a fill in the same cycle. The third load reaches S1 three cycles after the data. The pick, the LQ read and the port mux in one cycle also take about 2.7 ns.
      - target miss
      - The pick runs in the cycle of the event, the picked entry is read in the next cycle (S0 of the reissue), and S1 follows. The two-cycle figure is stated for a load among the two oldest ready loads.
@@ -61,7 +61,7 @@ First review
    * - The store buffer drains one entry a cycle, which equals the store-address rate, so every burst of commits and every idle cycle is lost for good.
      - target miss
      - The buffer drains up to two entries a cycle through two store lanes, in order. The throughput stimulus is naturally aligned.
-     - ``drain_two_lanes``. The target-3 measurement is in the test plan
+     - ``drain_two_lanes``, and the target-3 measurement in ``throughput``
    * - A line-crossing load makes two passes down its pipe and writes back in 5 cycles.
      - target scope
      - None in the microarchitecture, because the second half could only share the cycle on the other pipe through a combinational path from the address port to that pipe's ready. Target 1 applies to accesses inside one line, and the 5 cycles are stated.
