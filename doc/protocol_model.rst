@@ -1,0 +1,454 @@
+Protocol models
+===============
+
+The ordering and replay protocol of the LSQ is checked with two Murphi models
+in ``dv/model``. The message model (``chl_msg.m``) follows every message
+between the unit and its neighbours at the smallest size where requests
+collide, with no notion of cycles. The pipeline model (``chl_pipe.m``) steps
+the unit cycle by cycle with its LQ, SQ and store-buffer tables, the load
+stages S0 to S4, the store-address stages A0 to A3, and only the stalls and
+bypasses that the architecture states. Both are explored exhaustively by
+Rumur. ``make model`` runs them through ``dv/model/run.sh``, which writes the
+generated verifiers and their logs to a build folder (first argument, default
+``build/model``), prints one line per model, and fails on any error, any cover
+point left unreached, a build failure or a run longer than five minutes. The
+target is not part of CI.
+
+Every rule below under `Rules`_ was a decision made while writing the models.
+Where a rule changed the protocol, the model of the protocol without it is
+recorded under `Counterexamples`_ with its failing trace.
+
+Message model
+-------------
+
+Contents
+~~~~~~~~
+
+A program of four ops is dispatched in order and may be flushed and
+re-dispatched. Each op owns its LQ or SQ entry, so entry indices play no part
+here (the pipeline model covers them). The environment sends the messages of
+the unit's ports in any order its contract allows:
+
+* dispatch of the rest of the program as one group;
+* load address, store address and store data, once per dispatched op;
+* L1D load access with its hit or miss response, and fills;
+* the L1D atomic port for LR, SC and AMOs (request, L1D step, response);
+* commit by the ROB, in order, of completed ops;
+* store-buffer drain to the L1D store port, in order;
+* flush requests from the unit and flushes from the ROB, plus one flush from
+  the ROB at any live position (an interrupt or mispredict);
+* one write by another hart, which invalidates the line if the L1D holds it,
+  and one eviction.
+
+A message that the receiving state does not expect (store data for an entry
+that has its data, an address for an entry that has its address, an atomic
+response with no request outstanding) stops the run with an error.
+
+The load search follows the architecture. A load takes the youngest older SQ
+store that overlaps it, then the youngest overlapping store-buffer entry,
+then the L1D. A full cover with data forwards, a full cover without data
+waits on that entry's data, and a partial cover, an SC or an AMO waits until
+the store has left the SQ and the buffer. When an older store address is
+unknown, the load may proceed, wait for every older address (conservative
+mode) or wait on one older store (a prediction); all three are explored. A
+fill that arrives between a miss and its response readies the load at the
+response. Invalidations and evictions mark every load that has passed its
+search, whatever its data source. Loads check younger marked loads when they
+issue. FENCE, LR and AMOs with aq check younger marked loads when they
+complete. A resolving store flushes the oldest younger overlapping load that
+has passed its search, unless that load forwarded from a younger store by ROB
+position. The store buffer may coalesce a committing store into its youngest
+entry, so both builds of the buffer are covered.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Program
+     - two loads and two SQ ops, in five of the six orders
+   * - SQ op pairs
+     - store and store, store and FENCE, FENCE and store, LR and SC,
+       AMO.aq and store, store and AMO
+   * - Addresses
+     - one line of two bytes; a load reads byte 0 or both bytes; the two
+       stores of a store and store program write byte 0 each, byte 0 and
+       byte 1 in either order, or byte 0 and both bytes in either order;
+       every other SQ op and the other hart's write cover both bytes
+   * - Store buffer
+     - two entries
+   * - MSHR
+     - one
+   * - Events
+     - one ROB flush, or one remote write and one eviction, chosen per
+       program; store and store programs get only the second choice
+
+Checks
+~~~~~~
+
+Each value carries the identity of the write that produced it, and every
+write that reaches memory gets a coherence rank.
+
+* Data: a retired load, LR or AMO returns the youngest older store in program
+  order or a write ranked after it, never a younger store.
+* Same-address order: a retired load never returns a write ranked before the
+  one returned by an older load, LR or AMO to the same byte.
+* Fences and acquire: a load after a FENCE or an AMO with aq returns a write
+  ranked no lower than memory when that op completed.
+* Store-load order: no load retires with data taken before an older
+  overlapping store resolved, from a store older than that one.
+* Atomics: an SC succeeds only if memory still holds the value its LR read,
+  and its result agrees with whether it wrote.
+* Drain: every committed store reaches memory exactly once and in program
+  order, and the buffer holds only committed stores.
+* Flush requests always name a live load.
+* Deadlock: every reachable state either finishes the program or has an
+  enabled step. The remote write and eviction cannot enable a step that was
+  not already enabled, and the flush is run without them, so no hang is
+  hidden by an optional event.
+
+Cover points confirm that the collisions of interest are reached: each of the
+flushing checks fires, an SC fails after losing its reservation, a store
+coalesces, a load forwards from the buffer, a fill beats the miss response,
+loads wait on data and on a drain, and an executed SC or AMO sits at the head
+while the ROB could flush.
+
+Left out
+~~~~~~~~
+
+Programs with both loads ahead of both SQ ops, loads of byte 1 alone, the
+other store byte patterns, and the extra ROB flush in store and store
+programs were left out to keep the run within five minutes. Also left out
+are line-crossing accesses, FENCE.TSO and fences other than
+``fence rw,rw``, LR with aq, exceptions, bank conflicts, reset, the register
+block, more than one line, and the timing of every message (the pipeline
+model covers timing).
+
+Pipeline model
+--------------
+
+Contents
+~~~~~~~~
+
+Each rule of the model is one clock cycle. The values written in a cycle are
+seen from the next cycle, as in the RTL. In one cycle the environment may make
+one transfer on the core ports (dispatch of the next group, a load address,
+a store address or store data), one L1D or coherence event (a fill, the remote
+write of line A, an eviction of line A) and one ROB flush (at the unit's
+request, or at a live SQ op). The ROB retires up to two completed ops every
+cycle it can, and the store buffer drains up to two entries every cycle its
+port is ready. The port is not ready for a line with a fill outstanding.
+
+The model holds the tables the RTL holds: LQ entries with ROB position,
+address, snapshot mask, split point, predicted SQ index, stage, recorded
+address, forward source, wait condition and mark; SQ entries with address,
+``addr_ready``, ``data_ready`` and completion; store-buffer entries; the A1
+and A2 latches with the candidate vector; the flush request register; the
+L1D lines, MSHR and memory. The timing follows the architecture:
+
+* S1 searches with the masks and addresses of the start of the cycle, selects
+  the youngest older match with two leading-one detectors split at the load's
+  split point, accesses the L1D and records the address at the end of the
+  cycle. S2 reads the selected entry, runs the predictor and load-load
+  checks and records the forward source. S3 completes or writes the wait
+  condition. S4 writes back.
+* A0 writes the store address at the end of the cycle. A1 searches the loads
+  recorded by then, A2 drops loads that forwarded from a younger store by ROB
+  position and picks the oldest, and A3 outputs the flush request and the
+  store completion.
+* Waits are levels, qualified by the snapshot-mask bit of the SQ entry they
+  name. Store data and fills wake waiting loads in the cycle they arrive, the
+  two oldest ready loads are picked in that cycle and enter S0 in the next.
+* An invalidation or eviction transferred in cycle N changes L1D accesses
+  from N+1 and marks recorded loads in N+1.
+* A flush kills in one cycle, drops the pipe stages, picks, candidates and
+  requests of killed entries, and rolls both tails back. Transfers in that
+  cycle for killed ops are dropped.
+* An SQ entry keeps its contents for two cycles after commit, so a load that
+  selected it in S1 reads it in S2. A store-buffer entry is reused no earlier
+  than two cycles after it drains.
+
+ROB positions start at 2 in a four-entry ROB, so every run compares ages
+across the wrap.
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Tables
+     - LQ 2, SQ 2, store buffer 2, ROB 4, one MSHR, two load pipes
+   * - Addresses
+     - two lines (A and B); every access covers its whole line
+   * - Programs (``|`` ends a dispatch group)
+     - ``S0 | S1 L0 | L1``; ``S0 | L0 S1 | S2`` where S1 takes its address
+       and data from L0 and L0 has a predicted SQ index (none, 0 or 1);
+       ``S0 | FENCE | L0 L1``. L1, and S0 of the fence program, use line A
+       or B; every other op uses line A
+   * - Events
+     - one flush at an SQ op, or one remote write and one eviction of line A,
+       chosen per program
+
+Checks
+~~~~~~
+
+The data, same-address order, fence, store-load order and drain checks of the
+message model apply, by line. In addition:
+
+* every set snapshot-mask bit names a valid SQ op older than the load;
+* every live op holds exactly its own LQ or SQ entry, and the entries between
+  each head and tail are exactly the live ones, after every flush;
+* ROB age compares agree with program order at every flush;
+* deadlock: a state whose every step leaves it unchanged is an error, and the
+  finished program toggles a flag so that it is not one.
+
+Cover points confirm the corner cases: a store resolves while a younger
+same-line load is in S1; an invalidation between two same-line loads that
+performed out of order triggers the load-load flush; a flush kills a store
+whose data a load waits on; store data arrives while its load is in S1, S2 or
+S3; a fill lands while a missing load is in S1, S2 or S3, and wakes a load
+that found no free MSHR; an invalidation marks a forwarded load; the reverse
+search flushes a load whose forward source has committed; two older stores
+match one load; the predictor names an SQ entry outside the snapshot; a store
+commits in the cycle a load is allocated; a fence flushes a load marked in its
+own cycle.
+
+Left out
+~~~~~~~~
+
+Programs with S1 or S2 on line B were left out to keep the run within five
+minutes. Also left out are partial overlaps and the drain wait, LR, SC and
+AMOs, store-buffer coalescing and conservative mode, whose protocol the
+message model checks, and line-crossing accesses, bank conflicts, more than
+one MSHR, reset and the registers. Each load address arrives on the pipe
+numbered like its LQ entry, and at most one transfer a cycle is made on the
+core ports, which leaves out two load addresses in one cycle (two replays can
+still enter S1 together). The ROB always retires as early as it can.
+
+Rules
+-----
+
+The specification must state each of these rules. The first column is the
+name the counterexamples use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - Statement
+   * - R1
+     - The L1D keeps a line valid after a store-port write to it (write
+       allocate), so a later remote write to the line is reported on the
+       coherence port. A remote write to a line the L1D does not hold is not
+       reported.
+   * - R2
+     - When a store-port write and a coherence transfer meet on one line in
+       one cycle, the L1D performs the write first, then the invalidation,
+       and the invalidation marks loads as usual.
+   * - R3
+     - The acquire check of a FENCE, LR or AMO includes the marks that an
+       invalidation or eviction transferred in the previous cycle writes in
+       the current cycle.
+   * - R4
+     - A load's snapshot mask is split at the load's own SQ position, the SQ
+       tail plus the number of older SQ ops in its dispatch group, never at
+       the tail of the allocation cycle.
+   * - R5
+     - Every wait on an SQ index (linked data or predicted address) and the
+       S2 predictor check are qualified by the load's snapshot-mask bit for
+       that entry. A clear bit counts as satisfied, so a load never waits on
+       a younger store that reused the index.
+   * - R6
+     - LR, with or without aq, runs the acquire check when it completes, so
+       a younger same-address load marked by an invalidation is flushed no
+       later than the LR's completion.
+   * - R7
+     - From the cycle an SC or AMO is at the ROB head until it commits, the
+       ROB does not flush its position, unless it completed with an
+       exception. An LR at the head may be flushed, and the unit drops its
+       late atomic response.
+   * - R8
+     - The L1D holds the reservation. LR sets it in the L1D step that reads
+       memory; an invalidation or eviction of the line, or any SC, clears
+       it. The SC reservation check and the SC write are one L1D step, and
+       the atomic response carries success or failure.
+   * - R9
+     - An SQ entry keeps its address, data and ``data_ready`` until it is
+       reused, two cycles after commit. A load that selected it in S1 in the
+       commit cycle forwards its data and records the store's ROB position as
+       its forward source.
+   * - R10
+     - Fills are compared from S1 through S3 inclusive. A miss with an MSHR
+       is ready at S3 if a fill with its tag was seen in that window; a miss
+       without an MSHR is ready if any fill was seen.
+   * - R11
+     - A load that waits on an SC or AMO as its youngest older match is
+       released when that op commits, whether or not an SC wrote.
+   * - R12
+     - In a flush cycle, transfers on the load-address, store-address and
+       store-data ports for killed ops are dropped without error. Flush
+       requests produced in that cycle for killed loads are discarded, the
+       reverse-search candidates of killed loads are cleared, and a killed
+       store leaves the store-address pipe.
+   * - R13
+     - The ROB does not commit an op at or younger than a visible flush
+       request, and never commits an op in the cycle it flushes that op.
+   * - R14
+     - The unit makes progress when a store's address and data arrive only
+       after every older load has written back, and when the L1D store port
+       holds ready low for a line with a fill outstanding.
+   * - R15
+     - LR, SC and AMOs take their address through the store-address port, SC
+       and AMOs their operand through the store-data port. A FENCE has
+       neither and is complete on execution.
+
+Results
+-------
+
+Measured by ``make model`` on the 8-core build machine while other jobs
+shared it (load average 51 to 77), so the times vary with that load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time (s)
+     - Result
+   * - ``chl_msg``
+     - 5,641,440
+     - 108
+     - pass, all cover points reached
+   * - ``chl_pipe``
+     - 1,091,552
+     - 100
+     - pass, all cover points reached
+
+Counterexamples
+---------------
+
+Each trace below was found by the model without the rule named, and the
+model with the rule passes. Steps of the message model are listed in order;
+steps of the pipeline model are numbered by cycle. The other hart's write is
+called the remote write.
+
+Write without allocate (R1)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Program ``sd x; fence rw,rw; ld x; ld``, message model (the last load plays
+no part).
+
+#. All three ops are dispatched and the store gets its address and data.
+#. The load searches the SQ and forwards the store's data.
+#. The store commits and drains, and the L1D does not keep the line.
+#. The remote write to x is not reported, since the L1D holds no copy.
+#. The fence executes with the buffer empty and finds no marked load.
+#. The load retires with the store's data, although the remote write, newer
+   than the store and older than the fence, must be seen.
+
+Plain LR (R6)
+~~~~~~~~~~~~~
+
+Program ``lr x; ld x; ld x; sc x``, message model.
+
+#. The first ``ld x`` hits and reads the old value while the LR waits for
+   the head.
+#. The remote write invalidates x and marks the load.
+#. The LR executes at the head and reads the new value. Without R6 only an LR
+   with aq checks marked loads.
+#. The load retires with the old value after an older LR returned the new
+   one.
+
+SC or AMO flushed at the head (R7)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Program ``amoadd.aq x; ld; ld; sd``, message model.
+
+#. The AMO executes at the head, writes x and completes.
+#. The ROB flushes at the AMO's position before committing it.
+#. The AMO is dispatched again and executes again, so x is written twice.
+
+Reservation held in the LSQ (R8)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Program ``lr x; sc x; ld; ld``, message model, with the reservation kept in
+the unit and checked there before the SC write is sent to the L1D.
+
+#. The LR executes, sets the reservation and commits.
+#. The SC reaches the head, finds the reservation set and sends its write to
+   the L1D atomic port.
+#. The remote write invalidates x and clears the reservation, too late.
+#. The L1D performs the SC write after the remote write and the SC reports
+   success, so the LR and SC were not atomic.
+
+Split at the allocation tail (R4)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Program ``S0 | S1 L0 | L1``, all on line A, pipeline model.
+
+#. Cycle 0: S0 is dispatched into SQ 0.
+#. Cycle 1: S1 and L0 are dispatched. S1 takes SQ 1, and L0's mask holds
+   both entries, split at the allocation tail (1).
+#. Cycles 2 and 3: S0 and S1 receive address A.
+#. Cycle 4: L0 receives address A.
+#. Cycle 5: L0 is in S1 and both entries match. The lower detector finds SQ 0
+   below the split and selects S0. S0's data arrives.
+#. Cycles 6 to 8: L0 forwards S0's data and writes back.
+#. L0 retires with S0's data, although S1 is its youngest older store.
+
+Unqualified predicted wait (R5)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Program ``S0 | L0 S1 | S2`` with L0 predicted to depend on SQ 1, pipeline
+model. The prediction names SQ 1 because the set's last store was there
+before; in this program SQ 1 is S1, which is younger than L0 and takes its
+address from L0.
+
+#. Cycles 0 and 1: S0 is dispatched into SQ 0; L0 and S1 are dispatched,
+   S1 into SQ 1. L0's mask holds SQ 0 only.
+#. Cycle 2: L0 receives address A; it is in S1 in cycle 3.
+#. Cycle 4: the S2 predictor check finds SQ 1's address unknown, and L0
+   waits for it.
+#. S1 waits for L0's result, so neither makes progress. (The model's trace
+   first has S0 resolve past L0, which flushes and reissues L0; the reissued
+   L0 reaches the same wait.)
+
+Fence check without the pending marks (R3)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Program ``S0 | FENCE | L0 L1``, S0 and L0 on line A, pipeline model.
+
+#. Cycles 0 to 2: the three groups are dispatched.
+#. Cycle 3: S0 receives address A. Cycle 4: L0 receives address A.
+#. Cycle 5: S0's data arrives while L0 is in S1 and selects S0.
+#. Cycle 6: S0 commits; L0 forwards in S2.
+#. Cycle 7: S0 drains to the L1D and the remote write to A is transferred;
+   L0 completes.
+#. Cycle 8: the mark for L0 is written; the fence executes at the head with
+   the buffer empty, reads only the marks of the start of the cycle and
+   flushes nothing.
+#. L0 retires with S0's data, although the remote write precedes the fence.
+
+Same-cycle drain and remote write (R2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Same program, pipeline model, with an L1D that decides whether to report a
+remote write from the line's state at the start of the cycle.
+
+#. Cycles 0 to 4: the store and fence groups are dispatched, S0 receives
+   address A (cycle 2) and data (cycle 4), and the load group is dispatched
+   (cycle 3).
+#. Cycle 5: L0 receives address A and S0 commits into the store buffer.
+#. Cycle 6: L0 is in S1 and selects the buffer entry; the entry drains to
+   line A, which the L1D did not hold, and the remote write to A is
+   transferred in the same cycle. The L1D keeps the line with the remote
+   value and reports nothing.
+#. Cycle 7: the fence executes and finds no marked load.
+#. L0 retires with S0's data, although the remote write precedes the fence.
