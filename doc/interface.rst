@@ -314,9 +314,9 @@ Flush request and flush
      - 9
      - that position and every younger one are killed
 
-A flush request stays valid until a flush at or older than ``fr_rob`` is transferred. A newer violation of an older load replaces the request, and a flush younger than ``fr_rob`` leaves it as it is. The ROB may answer a request with a flush at any later time and may flush for its own reasons at any time.
+A flush request stays valid until a flush at or older than ``fr_rob`` is transferred. While it is valid the ROB must not commit the load at ``fr_rob`` or anything younger, and it never commits an op in the cycle in which it flushes it. A newer violation of an older load replaces the request, and a flush younger than ``fr_rob`` leaves it as it is. The ROB may answer a request with a flush at any later time and may flush for its own reasons at any time.
 
-A flush in cycle N kills every LQ and SQ entry at or younger than ``fl_rob``, drops killed loads in every pipe stage and cancels their waits. At the end of cycle N both tails point just past the youngest surviving entry, so those entries can be allocated from cycle N+1. The store buffer holds only retired stores and is never flushed. A flush older than an op that commits in the same cycle is illegal, and once an SC or AMO is at the ROB head the ROB must not flush its position until it commits, unless it completed with an exception, because the L1D may already have performed it (a checker flags both).
+A flush in cycle N kills every LQ and SQ entry at or younger than ``fl_rob``, drops killed loads in every pipe stage and cancels their waits. Violations found in cycle N for killed loads raise no flush request, and the store address stages of a killed store are dropped. At the end of cycle N both tails point just past the youngest surviving entry, so those entries can be allocated from cycle N+1. The store buffer holds only retired stores and is never flushed. A flush older than an op that commits in the same cycle is illegal, and once an SC or AMO is at the ROB head the ROB must not flush its position until it commits, unless it completed with an exception, because the L1D may already have performed it (a checker flags both). An LR may be flushed, and its late response on the atomic port is then dropped.
 
 Commit and ROB head
 ~~~~~~~~~~~~~~~~~~~
@@ -392,7 +392,7 @@ One port for each load pipe.
      - 1, 4
      - the line of that MSHR has just been written into the array
 
-A request that is not accepted is a bank conflict, and the load replays. The L1D has eight banks selected by address bits 5:3, and an access uses the bank of every doubleword it touches. When both pipes request one bank in one cycle, the L1D accepts pipe 0 and refuses pipe 1, so the oldest load, which is always on pipe 0, is never starved. A fill of tag T in cycle N means that a request accepted from cycle N+1 on hits the line unless the line has been invalidated or evicted since. A miss request reported with tag T is followed by exactly one fill of T. A store transferred on a store lane in cycle N is seen by every load request accepted from cycle N+1 on. The L1D model must meet the same contract for invalidations (below).
+A request that is not accepted is a bank conflict, and the load replays. The L1D has eight banks selected by address bits 5:3, and an access uses the bank of every doubleword it touches. When both pipes request one bank in one cycle, the L1D accepts pipe 0 and refuses pipe 1, so the oldest load, which is always on pipe 0, is never starved. A fill of tag T in cycle N means that a request accepted from cycle N+1 on hits the line unless the line has been invalidated or evicted since. A miss request reported with tag T is followed by exactly one fill of T. A store transferred on a store lane in cycle N is seen by every load request accepted from cycle N+1 on. The L1D allocates on a store, so a line written through a store lane is held afterwards and a later write of another hart to it is reported on the coherence port. When a store-lane write and a coherence transfer meet on one line in one cycle, the write is performed first and the invalidation follows. The L1D model must meet the same contract for invalidations (below).
 
 L1D store lanes
 ~~~~~~~~~~~~~~~
@@ -607,7 +607,7 @@ Every load that retires returns, byte by byte, the value of the youngest store o
      - the oldest such load
      - 1
    * - a FENCE whose successor set contains R, a FENCE.TSO, or any LR, or an SC or AMO with aq completes, and a younger load has passed S1 and was marked
-     - the oldest such load, with ``fr_valid`` output no later than the op's completion
+     - the oldest such load, with ``fr_valid`` output no later than the op's completion. The check also counts the marks that an invalidation of the previous cycle is writing in the cycle of the check
      - 2
 
 A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. A reissue clears the mark. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
