@@ -283,3 +283,30 @@ These tests belong to parts that are not built and stand here as the plan for th
      - two-pass loads written back in 5 cycles, the 8-byte load at line offset 60 of the design review, page-crossing accesses with a different ``ppn2``
    * - control changes
      - a CTRL write in the middle of traffic, which applies to loads entering S1 after it
+
+Protocol model cases
+--------------------
+
+Each failing trace of the protocol models (:doc:`protocol_model`) is a directed test. The cases that need LR, SC, AMOs or fences wait for those parts, and the table names the test that covers each case today.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - a store, a ``fence rw,rw`` and a load of the same address, the load forwarded before the store drained and another hart's write afterwards
+     - planned with fences
+   * - an LR and a younger load of the same address, the line written by another hart in between
+     - planned with atomics
+   * - a flush at the position of an AMO with aq that is at the ROB head
+     - planned with atomics (checker)
+   * - an SC accepted by the L1D while another hart writes the reserved line
+     - planned with atomics
+   * - a load in the same dispatch group as an older store, with an older store of the same line in the SQ
+     - ``review_group_split``
+   * - a stale store-set entry that names an SQ index reused by a younger store
+     - planned with the predictor
+   * - a fence check in the cycle in which an invalidation mark is written
+     - planned with fences
+   * - a drain and an invalidation of the same line in one cycle, followed by a fence
+     - planned with fences
