@@ -156,6 +156,10 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - a load that spans two stores (two halfwords, two words, two halfwords across a doubleword boundary). It writes back after the younger store drains
    * - ``fwd_store_buffer``
      - a committed store held in the store buffer serves a covered load in 4 cycles. A drain in the load's S1 still forwards, a drain in its S0 sends it to the L1D, and both write back in 4 cycles
+   * - ``fwd_store_buffer_pipe1``
+     - a committed store held in the store buffer (a doubleword on a present and on an absent line, a word at offset 4, a word at offset 1, a byte at offset 7) serves every load inside it, of each size at each byte offset, signed and unsigned, with the address sent on ``la1``. Each load must write back on ``wb1`` in 4 cycles. The second half repeats this while the same loads of another held doubleword run on ``la0``
+   * - ``sb_wrap_forward``
+     - two committed stores of one doubleword, the younger a doubleword or a word, are held in the store buffer while a load inside the younger store and a doubleword load search it. The first must forward the younger store's bytes in 4 cycles. The second must do the same when the younger store covers it, and otherwise write back only after the younger store drains. Each repetition starts from reset and first commits and drains 0 to ``SB_ENTRIES`` filler stores, with both shapes at every count, so that one repetition places the two stores on either side of the buffer's wrap point
    * - ``latency_hit``
      - one L1D hit. Prints ``latency: l1-hit 4 cycles`` and checks 4
    * - ``latency_forward``
@@ -194,6 +198,8 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - six loads wait for one fill. All must complete, the two oldest with S1 no later than 3 cycles after the fill, oldest first
    * - ``meet_data_in_s2``
      - store data arrives in the S2 cycle of a linked load (cycle N). The wait is recorded at the end of S3, so the reissue must be in S1 in N+4 and written back in N+7
+   * - ``conservative_wait``
+     - a load on each pipe in turn is placed behind older stores whose addresses are held: a store of another line, a store that covers the load, and two stores whose addresses arrive one at a time, the older last. Up to the last older address transfer (cycle A) the load makes at most one L1D request and does not write back, and it writes back between A+4 and A+7. REPLAY_ADDR must be exactly 1 higher and REPLAY_BANK unchanged, read during the wait and after the load commits. At the end REPLAY_DATA, REPLAY_MISS and REPLAY_OVERLAP must also be unchanged, and FORWARDS 1 higher when the store covers the load. Two more rounds transfer the covering store's address in the load's S1 cycle, and the load must wait for it and then forward
    * - ``flush_linked_store``
      - a load waits for the data of an older store and a flush kills the store. In round 1 both come back, the data is still held, and the load must wait again and complete with the store's data once it comes. In round 2 they are replaced by a store without data and a load of another address in the same SQ and LQ entries, and that load must complete within 40 cycles while the data is held
    * - ``meet_store_addr``
@@ -294,6 +300,7 @@ The testbench takes these readings where the specification leaves room.
 - A store whose address faulted still receives its data, and its completion does not wait for it.
 - Writebacks and completions output in a flush cycle are dropped when they name a killed op and checked when they name a surviving one.
 - CTRL bits 31 to 3 are written as 0 and not checked.
+- A store address transferred in cycle A is known from cycle A+1, so a load that waits only for it is ready by A+2 and written back by A+7.
 - The ROB may answer a flush request in the cycle in which ``fr_valid`` rises.
 - The two passes of a line-crossing load are in consecutive cycles on its pipe, including after a reissue, so a load written back in cycle W searched its first half in W-4 and its second half in W-3.
 - A line-crossing load keeps one forward source. A store between the resolving store and the load that shares any byte with the load and was known at the load's search exempts the load, although it may cover only one half.
@@ -329,3 +336,30 @@ These tests belong to parts that are not built and stand here as the plan for th
      - a drain check that accepts merged entries, random programs with COALESCE_DISABLE = 0
    * - control changes
      - a CTRL write in the middle of traffic, which applies to loads entering S1 after it
+
+Protocol model cases
+--------------------
+
+Each failing trace of the protocol models (:doc:`protocol_model`) is a directed test. The cases that need LR, SC, AMOs or fences wait for those parts, and the table names the test that covers each case today.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - a store, a ``fence rw,rw`` and a load of the same address, the load forwarded before the store drained and another hart's write afterwards
+     - planned with fences
+   * - an LR and a younger load of the same address, the line written by another hart in between
+     - planned with atomics
+   * - a flush at the position of an AMO with aq that is at the ROB head
+     - planned with atomics (checker)
+   * - an SC accepted by the L1D while another hart writes the reserved line
+     - planned with atomics
+   * - a load in the same dispatch group as an older store, with an older store of the same line in the SQ
+     - ``review_group_split``
+   * - a stale store-set entry that names an SQ index reused by a younger store
+     - planned with the predictor
+   * - a fence check in the cycle in which an invalidation mark is written
+     - planned with fences
+   * - a drain and an invalidation of the same line in one cycle, followed by a fence
+     - planned with fences
