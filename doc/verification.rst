@@ -139,7 +139,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built run in conservative mode, and every other test in speculative mode (CONSERVATIVE = 0, the reset value). The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
+Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1
