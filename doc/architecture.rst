@@ -146,4 +146,31 @@ A flush kills every LQ and SQ entry at or younger than the flush position. The L
 Timing
 ------
 
-At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, and the tail rollback after a flush.
+At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the reverse search with the violation pick, and the tail rollback after a flush. ``make synth`` at full size reports these worst paths, in static timing with ideal clocks and a 50 ps setup margin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - From, to
+     - Slack
+   * - S1 search and select
+     - S1 byte range register of a load pipe, S2 one-hot select register
+     - +488 ps
+   * - reissue pick
+     - LQ wait argument, S0 index register of a reissue
+     - +601 ps
+   * - tail rollback
+     - ``fl_rob``, LQ tail register
+     - +97 ps
+   * - reverse search and violation pick
+     - L1D response of S3, flush request register
+     - -186 ps
+   * - commit into the store buffer
+     - SQ head pointer, store buffer data register
+     - -124 ps
+   * - wake-up into the LQ state
+     - ``sd_valid``, LQ entry state
+     - -21 ps
+
+The reverse search itself (A1 to A2) has more than 1 ns of slack. The failing path enters the A2 filter late, because a load that S3 sends to a wait in the A2 cycle must not be flushed.

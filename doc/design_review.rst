@@ -21,7 +21,7 @@ First review
    * - A load forwards from store X in SQ 5 and X commits. A store Y that is older than the load but younger than X then resolves to the same address. Compared by SQ index relative to the head, X now looks younger than Y, so the reverse search skips the load, which retires X's stale value.
      - data corruption
      - The LQ records the forward source as the store's ROB position, or as the store buffer, which is older than every SQ op. The reverse search compares ROB positions.
-     - the forward source is recorded now. The reverse search is not built yet, and its directed test is in the test plan
+     - ``review_forward_source``
    * - A load links to SQ entry k in S1 while k's data is transferred in the same cycle, or a fill for its MSHR arrives between S1 and S3, or the last fills arrive while it waits for any MSHR. A one-cycle wake-up passes before the wait is recorded and the load never reissues.
      - hang
      - Every wait is a level on current state. Fills seen from S1 on are compared with the tag when the miss is recorded, and any fill in that window ends a wait for a free MSHR.
@@ -29,7 +29,7 @@ First review
    * - A younger load forwards from store X, X drains, a remote write invalidates the line, and the older load to the same address then misses and reads the new value. The younger load was not marked because it took forwarded data.
      - data corruption
      - An invalidation or eviction marks every LQ entry on the line that has passed S1, whatever its data source.
-     - not built yet (invalidation marking). The directed test is in the test plan
+     - ``review_forward_marked``
    * - Store-buffering litmus with ``fence w,r`` on two harts. Each later load performs early and is marked by the other hart's store, but the check ran only for fences whose predecessor set contains R, so both loads return 0.
      - data corruption
      - The acquire check runs for every FENCE whose successor set contains R, for FENCE.TSO and for atomics with aq.
@@ -37,7 +37,7 @@ First review
    * - An 8-byte load at line offset 60. The first pass reads stale bytes of the first line, the second pass overwrites the LQ entry with the second line, and an older store to the first line then resolves without a flush.
      - data corruption
      - The LQ entry keeps a split flag and both halves. The reverse search, marking and the load-load check use both, and a replay of either half redoes both.
-     - not built yet (line-crossing accesses complete with an address-misaligned exception). ``line_crossing_exception`` checks that no memory access is made
+     - ``review_split_load``, ``line_crossing``
    * - Every output is registered, so dispatch ready cannot fall in the flush cycle. A group dispatched in that cycle meets the tail rollback and leaves entries past the new tail.
      - hang
      - Dispatch valid must be low in a flush cycle, a group offered then is not allocated, and the tails roll back at the end of the flush cycle.
@@ -65,7 +65,7 @@ First review
    * - A line-crossing load makes two passes down its pipe and writes back in 5 cycles.
      - target scope
      - None in the microarchitecture, because the second half could only share the cycle on the other pipe through a combinational path from the address port to that pipe's ready. Target 1 applies to accesses inside one line, and the 5 cycles are stated.
-     - not built yet (line-crossing accesses). The latency test is in the test plan
+     - ``latency_line_crossing``
 
 Second review
 -------------
@@ -81,7 +81,7 @@ Second review
    * - An 8-byte load at page offset 0xFFC whose two pages are not contiguous in physical memory. With one physical address on the port the second half is taken as the next physical line, so it reads or writes an unrelated page, and a fault on the second page cannot be reported.
      - data corruption
      - The load and store address ports carry the physical page number of the second page (``ppn2``), and their fault flag covers both pages. The second half of a page-crossing access uses that page for its search, marking, L1D access and drain.
-     - ports in place. Line-crossing accesses are not built yet, and the page-crossing test is in the test plan
+     - ``page_crossing``
    * - LR reads x and sets the reservation. SC finds it valid and raises its request, which the L1D holds off while another hart invalidates the line and writes x. The L1D then accepts the SC, which writes over the other hart's value and reports no failure.
      - data corruption
      - The L1D keeps the reservation, sets it at LR's array read and checks it in the same step as the SC write. The response carries the SC outcome.

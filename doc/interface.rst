@@ -160,7 +160,7 @@ One port for each load pipe (``la0_`` feeds pipe 0, ``la1_`` pipe 1).
    * - ``la{0,1}_ready``
      - out
      - 1
-     - low in a cycle in which the pipe reissues a load
+     - low in a cycle in which the pipe reissues a load or runs the second half of a line-crossing load
    * - ``la{0,1}_idx``
      - in
      - 7
@@ -392,7 +392,7 @@ One port for each load pipe.
      - 1, 4
      - the line of that MSHR has just been written into the array
 
-A request that is not accepted is a bank conflict, and the load replays. The L1D has eight banks selected by address bits 5:3, and an access uses the bank of every doubleword it touches. When both pipes request one bank in one cycle, the L1D accepts pipe 0 and refuses pipe 1, so the oldest load, which is always on pipe 0, is never starved. A fill of tag T in cycle N means that a request accepted from cycle N+1 on hits the line unless the line has been invalidated or evicted since. A miss request reported with tag T is followed by exactly one fill of T. A store transferred on a store lane in cycle N is seen by every load request accepted from cycle N+1 on. The L1D allocates on a store, so a line written through a store lane is held afterwards and a later write of another hart to it is reported on the coherence port. When a store-lane write and a coherence transfer meet on one line in one cycle, the write is performed first and the invalidation follows. The L1D model must meet the same contract for invalidations (below).
+A request that is not accepted is a bank conflict, and the load replays. Each half of a line-crossing load is requested at its first byte with the size of the whole load, and the L1D ignores the bytes past the end of the line. The L1D has eight banks selected by address bits 5:3, and an access uses the bank of every doubleword it touches. When both pipes request one bank in one cycle, the L1D accepts pipe 0 and refuses pipe 1, so the oldest load, which is always on pipe 0, is never starved. A fill of tag T in cycle N means that a request accepted from cycle N+1 on hits the line unless the line has been invalidated or evicted since. A miss request reported with tag T is followed by exactly one fill of T. A store transferred on a store lane in cycle N is seen by every load request accepted from cycle N+1 on. The L1D allocates on a store, so a line written through a store lane is held afterwards and a later write of another hart to it is reported on the coherence port. When a store-lane write and a coherence transfer meet on one line in one cycle, the write is performed first and the invalidation follows. The L1D model must meet the same contract for invalidations (below).
 
 L1D store lanes
 ~~~~~~~~~~~~~~~
@@ -690,7 +690,7 @@ Register map
      - FORWARDS
      - read/write
      - 0
-     - loads completed with forwarded data
+     - loads completed with forwarded data (a line-crossing load counts when either half was forwarded)
    * - 0x1C
      - REPLAY_DATA
      - read/write

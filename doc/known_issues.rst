@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is a feature of the specification that is not built yet, a test that fails, or a target that is missed, with its reason.
+Each line is a feature of the specification that is not built yet, a check that is not run yet, or a target that is missed or not measured, with its reason.
 
 Features not built
 ------------------
@@ -11,36 +11,41 @@ Features not built
 
    * - Feature
      - State
-   * - speculative execution of loads past older unknown store addresses (CTRL.CONSERVATIVE = 0)
-     - not built. Every load waits until all older store addresses are known, whatever the bit says, so no store-load violation can occur
-   * - store address pipe A1 to A3 with the reverse search of the LQ and the store-load flush request
-     - not built. ``fr_valid`` stays low
-   * - invalidation and eviction marking, the load-load check and the acquire check
-     - not built. Coherence requests are accepted and have no effect, so same-address load-load order under a remote write is not kept
-   * - line-crossing accesses (two halves, ``ppn2``)
-     - not built. A line-crossing load or store completes with an address-misaligned exception and makes no memory access
    * - memory dependence predictor (``MDP_EN``, CTRL.MDP_DISABLE, MDP_CLEAR, PRED_WAIT)
-     - not built. The parameter, the register fields and the counter exist, and the counter stays 0
-   * - LR, SC, AMOs, FENCE and FENCE.TSO
-     - not built. They must not be dispatched, and the atomic port stays idle
+     - not built. Loads speculate blindly whatever ``MDP_EN`` says. The parameter, the register fields and the counter exist, and the counter stays 0
+   * - LR, SC, AMOs, FENCE and FENCE.TSO, the L1D atomic port and the acquire check (flush request cause 2)
+     - not built. These ops must not be dispatched, and the atomic port stays idle
    * - store buffer coalescing (``SB_COALESCE``, CTRL.COALESCE_DISABLE)
      - not built. Every retired doubleword takes its own entry
-   * - FLUSH_STORE_LOAD and FLUSH_ORDER counters
-     - stay 0, since no flush request is raised
 
-Targets not yet measured
-------------------------
+Checks not run yet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - State
+   * - directed tests of the protocol model cases that need atomics or fences (:doc:`verification`, Protocol model cases)
+     - waiting for those ops
+   * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
+     - not written yet. CI runs lint, the tests, the elaboration check and the mutants
+
+Targets
+-------
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - State
-   * - flush request within 3 cycles of a store address resolving against a performed younger load
-     - not measured, because the reverse search is not built
-   * - 95% of two-load, one-store issue slots over 100,000 non-aliasing operations
-     - not measured
    * - below one violation per 1,000 iterations of an aliasing loop with the predictor
      - not measured, because the predictor is not built
    * - 400 MHz at the ASAP7 slow corner
-     - the full design has not been synthesized (``make synth``)
+     - missed. ``make synth`` at full size gives a worst setup slack of -186 ps in static timing with a 50 ps setup margin (118 failing endpoints), while its estimate of the layout meets the clock with 14 ps to spare. The failing paths run from the L1D response of S3 through the A2 filter into the flush request register, from the SQ head pointer through the commit shift into the store buffer entries, and from store data through the reissue pick into the LQ state (-21 ps). No layout has been run
+
+Open questions of the specification
+-----------------------------------
+
+- A line-crossing load records one forward source. When its halves come from different stores the load pipe records the older store, and the testbench accepts either reading.
+- When a flush clears the held flush request in the cycle in which a new candidate that survives the flush is found, the new request is expected by cycle N+3 of its store address. The testbench expects it, and the rule is not written in the interface yet.

@@ -1,0 +1,83 @@
+# Choibalsan-LSQ
+
+Choibalsan-LSQ is the load-store queue and memory-disambiguation unit of a 64-bit RISC-V out-of-order core for a multi-core server part. It holds 96 loads, 64 stores and a 16-entry committed store buffer, runs two load pipes and one store-address pipe, and keeps RVWMO ordering. The RTL is Verilog-2005 with the module prefix `chl_`, and the testbench is module-based SystemVerilog.
+
+```
+              dispatch / ROB                    address generation
+     dp_* cm_* fl_* rob_head  wb*_ cpl*_ fr_*    la0_  la1_  sa_  sd_
+        |       |                 ^                |     |     |    |
+   +----v-------v-----+           |          +-----v-+ +-v-----+   |
+   |    chl_alloc     |           |          | load  | | load  |   |
+   | heads, tails,    |           +----------+ pipe 0| | pipe 1|   |
+   | snapshot masks   |                      | S0-S4 | | S0-S4 |   |
+   +---+----------+---+                      +-+-+-+-+ +-+-+-+-+   |
+       |          |        search, read        | | |     | | |     |
+   +---v------+ +-v----------------------------v-+-------v-+ |  +--v-----+
+   |  chl_lq  | |            chl_sq (64 entries)   |         |  |        |
+   | 96 loads | |  CAM, youngest-older select      <---------+--+ A0     |
+   +---+------+ +--------------+-------------------+            +--------+
+       | waits                 | head entries
+   +---v-------+         +-----v---------------+       +----------+
+   | chl_replay|         | chl_sb              |       | chl_regs |
+   | wake-up,  |         | commit, 16-entry    |       | control, |
+   | reissue   |         | buffer, two lanes   |       | counters |
+   +-----------+         +-----+---------------+       +----------+
+                               |
+            L1D: l1ld0_ l1ld1_ l1fill_ l1st0_ l1st1_ l1at_     coherence: coh_
+```
+
+## Features
+
+Working and tested at the top level:
+
+- in-order allocation of up to two loads and two SQ ops a cycle, ROB positions with wrap bit, snapshot masks split at each load's own SQ position, one-cycle tail rollback after a flush;
+- single-cycle search of the store queue and the store buffer with youngest-older select, and forwarding when one store covers every byte of a load;
+- speculative loads past older unknown store addresses (CTRL.CONSERVATIVE = 0, the reset value) or conservative waiting (1);
+- the store address pipe with the reverse search of the load queue and a held flush request for the oldest violating load;
+- marking of performed loads by invalidations and evictions, and the same-address load-load check;
+- level-based waits for store data, commit, drain, older addresses, fills and missing MSHRs, and oldest-first reissue of two loads a cycle;
+- line-crossing and page-crossing loads and stores, with the second page number from address generation;
+- commit of two loads and two stores a cycle into the store buffer and in-order drain through two L1D store lanes;
+- the register block and its C header `sw/chl_lsq_regs.h`.
+
+The predictor, atomics, fences and coalescing are specified but not built yet. [The known issues](doc/known_issues.rst) list them with the checks that do not run yet.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| [doc/interface.rst](doc/interface.rst) | ports, encodings, timing, outcomes, ordering, reset, register map |
+| [doc/architecture.rst](doc/architecture.rst) | units, pipelines, waits, commit, flush |
+| [doc/verification.rst](doc/verification.rst) | testbench, reference model, test plan |
+| [doc/design_review.rst](doc/design_review.rst) | review cases and the tests that cover them |
+| [doc/protocol_model.rst](doc/protocol_model.rst) | model checking of the ordering and replay protocol |
+| [doc/known_issues.rst](doc/known_issues.rst) | features not built, failing tests, missed targets |
+| [tools/README.rst](tools/README.rst) | the tools behind each make target |
+
+## Building and testing
+
+```
+make lint test elab mutants
+```
+
+This is the command that CI runs. `make model` runs the protocol models and `make synth` synthesizes the full design; neither is part of CI.
+
+## Measured results
+
+The latency and throughput figures are printed by the tests of `make test` with the testbench's L1D model (the test is named beside each), and the clock figure by `make synth`.
+
+| Figure | Target | Measured | Make target, test |
+|---|---|---|---|
+| load-to-use, L1 hit | 4 cycles | 4 cycles | `make test`, `latency_hit` |
+| load-to-use, full forward | 4 cycles | 4 cycles | `make test`, `latency_forward` |
+| load-to-use, line-crossing load | 5 cycles | 5 cycles | `make test`, `latency_line_crossing` |
+| issue after store data arrives, one waiting load | 2 cycles | 2 cycles (S1 in M+2, writeback in M+5) | `make test`, `latency_data_wake` |
+| issue after store data, eight loads on one store | | 2, 2, 3, 3, 4, 4, 5, 5 cycles | `make test`, `latency_contended` |
+| flush request after a store address resolves past a performed younger load | 3 cycles | 3 cycles | `make test`, `latency_flush_request` |
+| two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
+| violations per 1,000 iterations of an aliasing loop | below 1 | not measured, predictor not built | |
+| clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing by 186 ps (with a 50 ps setup margin), met with 14 ps to spare in the synthesis estimate of the layout | `make synth` |
+
+## Tools
+
+The simulator, synthesis, router and equivalence checker are named only in [tools/](tools/README.rst), with their versions and the step each one runs. Lint uses Verilator and slang, and the protocol models (`make model`) need Debian's `rumur`. The reference-simulator traces in `dv/tests/cases/spike/` were made by `dv/spike/run.sh`, which needs Debian's `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `device-tree-compiler` and installs Spike from the PyPI package `spike` (0.0.5.dev20), because Spike itself is not a Debian package. The package carries the Spike program and its commit log.
