@@ -314,7 +314,7 @@ Flush request and flush
      - 9
      - that position and every younger one are killed
 
-A flush request stays valid until a flush at or older than ``fr_rob`` is transferred. While it is valid the ROB must not commit the load at ``fr_rob`` or anything younger, and it never commits an op in the cycle in which it flushes it. A newer violation of an older load replaces the request, and a flush younger than ``fr_rob`` leaves it as it is. The ROB may answer a request with a flush at any later time and may flush for its own reasons at any time.
+A flush request stays valid until a flush at or older than ``fr_rob`` is transferred. While it is valid the ROB must not commit the load at ``fr_rob`` or anything younger, and it never commits an op in the cycle in which it flushes it. A newer violation of an older load replaces the request, and a flush younger than ``fr_rob`` leaves it as it is. A flush that cancels the request does not hide a candidate found in the same cycle that survives the flush: that candidate is requested with the timing it would have had without the flush (for a store-load violation, ``fr_valid`` no later than cycle N+3 for a store address transferred in cycle N). The ROB may answer a request with a flush at any later time and may flush for its own reasons at any time.
 
 A flush in cycle N kills every LQ and SQ entry at or younger than ``fl_rob``, drops killed loads in every pipe stage and cancels their waits. Violations found in cycle N for killed loads raise no flush request, and the store address stages of a killed store are dropped. At the end of cycle N both tails point just past the youngest surviving entry, so those entries can be allocated from cycle N+1. The store buffer holds only retired stores and is never flushed. A flush older than an op that commits in the same cycle is illegal, and once an SC or AMO is at the ROB head the ROB must not flush its position until it commits, unless it completed with an exception, because the L1D may already have performed it (a checker flags both). An LR may be flushed, and its late response on the atomic port is then dropped.
 
@@ -421,7 +421,7 @@ L1D store lanes
      - 8
      - bytes to write
 
-The store buffer drains its head on lane 0 and the entry after it on lane 1. Lane 1 transfers only in a cycle in which lane 0 also transfers. While lane 0 is not taken both lanes keep their payloads. When lane 0 is taken alone, the entry that was on lane 1 moves to lane 0 in the next cycle and lane 1 shows the entry after it. A retired doubleword can be on a lane from the second cycle after its commit. Every committed doubleword is transferred exactly once, in commit order, and two lanes in one cycle are in order lane 0 then lane 1.
+The store buffer drains its head on lane 0 and the entry after it on lane 1. Each lane transfers in a cycle in which its own valid and ready are high. The L1D may raise ``l1st1_ready`` only in a cycle in which it also raises ``l1st0_ready``, and the unit raises ``l1st1_valid`` only while ``l1st0_valid`` is high, so lane 1 transfers only in a cycle in which lane 0 also transfers (a checker flags ``l1st1_ready`` high while ``l1st0_ready`` is low). While lane 0 is not taken both lanes keep their payloads. When lane 0 is taken alone, the entry that was on lane 1 moves to lane 0 in the next cycle and lane 1 shows the entry after it. A retired doubleword can be on a lane from the second cycle after its commit. Every committed doubleword is transferred exactly once, in commit order, and two lanes in one cycle are in order lane 0 then lane 1.
 
 L1D atomic port
 ~~~~~~~~~~~~~~~
@@ -610,7 +610,7 @@ Every load that retires returns, byte by byte, the value of the youngest store o
      - the oldest such load, with ``fr_valid`` output no later than the op's completion. The check also counts the marks that an invalidation of the previous cycle is writing in the cycle of the check
      - 2
 
-A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. A load whose address generation faulted is never a candidate. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
+A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. The one exception is a load whose S3 is in cycle N+2 for a store address transferred in cycle N and that goes to a wait there: it is still a candidate of that store, and its flush request is output and counted in FLUSH_STORE_LOAD like any other, because the decision is taken from registered state before the L1D answers. A load whose address generation faulted is never a candidate. A line-crossing load records one forward source for both halves, which is the older of the two. A half that read the L1D or the store buffer counts as older than every SQ op, so a load of which either half did not forward from an SQ op is a candidate of every older store that overlaps either half. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
 
 An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5. A misaligned LR, SC or AMO completes with an address-misaligned exception and no memory access.
 

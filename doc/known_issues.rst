@@ -43,9 +43,3 @@ Targets
      - not measured, because the predictor is not built
    * - 400 MHz at the ASAP7 slow corner
      - missed. ``make synth`` at full size gives a worst setup slack of -186 ps in static timing with a 50 ps setup margin (118 failing endpoints), while its estimate of the layout meets the clock with 14 ps to spare. The failing paths run from the L1D response of S3 through the A2 filter into the flush request register, from the SQ head pointer through the commit shift into the store buffer entries, and from store data through the reissue pick into the LQ state (-21 ps). No layout has been run
-
-Open questions of the specification
------------------------------------
-
-- A line-crossing load records one forward source. When its halves come from different stores the load pipe records the older store, and the testbench accepts either reading.
-- When a flush clears the held flush request in the cycle in which a new candidate that survives the flush is found, the new request is expected by cycle N+3 of its store address. The testbench expects it, and the rule is not written in the interface yet.
