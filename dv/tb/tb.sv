@@ -188,6 +188,9 @@ module tb;
   end
 
 `include "tb_tests.svh"
+`include "tb_tests_atomic.svh"
+`include "tb_tests_mdp.svh"
+`include "tb_tests_sb.svh"
 
   initial begin
     rst_n = 1'b1;

@@ -2196,6 +2196,9 @@
     bit counts = test_name != "regs";
     int mode;
     conservative = !speculative_by_name(test_name);
+    if (atomic_test_owns(test_name)) conservative = !atomic_test_speculative(test_name);
+    if (mdp_test_owns(test_name)) conservative = !mdp_test_speculative(test_name);
+    if (sb_test_owns(test_name)) conservative = !sb_test_speculative(test_name);
     if ($value$plusargs("CONSERVATIVE=%d", mode)) conservative = mode != 0;
     else if ($test$plusargs("CONSERVATIVE")) conservative = 1;
     if (counts) start();
@@ -2258,7 +2261,11 @@
       "order_invalidate": t_order_inval();
       "page_crossing": t_page_crossing();
       "spike_list", "spike_memmove", "spike_mixed", "spike_recurse": t_spike(test_name.substr(6, test_name.len() - 1));
-      default: fail($sformatf("unknown test %s", test_name));
+      default:
+        if (atomic_test_owns(test_name)) run_atomic_test(test_name);
+        else if (mdp_test_owns(test_name)) run_mdp_test(test_name);
+        else if (sb_test_owns(test_name)) run_sb_test(test_name);
+        else fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks(counts, 1);
     print_stats();
