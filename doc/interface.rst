@@ -85,7 +85,7 @@ Load slots carry only kind 0. SQ slots carry kinds 1 to 6. Fields that an op doe
    * - 13, 15
      - load or store/AMO page fault
 
-Address generation reports its own faults with whatever cause it chooses. The unit itself reports 4 or 6 for a misaligned atomic and for the accesses listed under known issues, and 5 for an L1D error on a load.
+Address generation reports its own faults with whatever cause it chooses. The unit itself reports a cause by whether the op writes memory. A load or an LR gets the load code and a store, SC or AMO gets the store/AMO code: 4 or 6 for a misaligned LR, SC or AMO and for the accesses listed under known issues, and 5 or 7 for an L1D error. This is the rule of the RISC-V formal model, in which LR is a read access.
 
 Ports
 -----
@@ -279,9 +279,11 @@ SQ completion
    * - ``cpl{0,1}_data``
      - out
      - 64
-     - result of LR, SC (0 success, 1 failure) and AMOs, and 0 for other ops
+     - result of LR, SC (0 success, 1 failure) and AMOs, and 0 for other ops and when ``exc`` is high
 
-A store completes once its address and its data have been transferred. A store that takes an exception at its address, because ``sa_fault`` is high or because the unit rejects the access (see the known issues), completes once its address has been transferred, whether or not its data has arrived. The completion is output no earlier than cycle N+3 for an address transferred in cycle N and, for a store without an exception, no earlier than cycle M+2 for data transferred in cycle M. Up to two completions go out a cycle, oldest first, and every SQ op completes exactly once unless it is flushed first. The ROB commits an SQ op only after its completion.
+A store completes once its address and its data have been transferred. A store that takes an exception at its address, because ``sa_fault`` is high or because the unit rejects the access (see the known issues), completes once its address has been transferred, whether or not its data has arrived. The completion is output no earlier than cycle N+3 for an address transferred in cycle N and, for a store without an exception, no earlier than cycle M+2 for data transferred in cycle M. An LR, SC, AMO or fence completes after it has executed at the ROB head (see Atomics and fences), and its completion always goes out on ``cpl0``. An LR, SC or AMO that takes an exception at its address, because ``sa_fault`` is high or because it is misaligned, is never executed and completes like a store that takes an exception. The LR and AMO results are the old memory value sign-extended from the access size, and an L1D error gives an access fault with data 0.
+
+Up to two completions go out a cycle, oldest first, and every SQ op completes exactly once unless it is flushed first. The ROB commits an SQ op only after its completion.
 
 Flush request and flush
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -316,7 +318,7 @@ Flush request and flush
 
 A flush request stays valid until a flush at or older than ``fr_rob`` is transferred. While it is valid the ROB must not commit the load at ``fr_rob`` or anything younger, and it never commits an op in the cycle in which it flushes it. A newer violation of an older load replaces the request, and a flush younger than ``fr_rob`` leaves it as it is. A flush that cancels the request does not hide a candidate found in the same cycle that survives the flush: that candidate is requested with the timing it would have had without the flush (for a store-load violation, ``fr_valid`` no later than cycle N+3 for a store address transferred in cycle N). The ROB may answer a request with a flush at any later time and may flush for its own reasons at any time.
 
-A flush in cycle N kills every LQ and SQ entry at or younger than ``fl_rob``, drops killed loads in every pipe stage and cancels their waits. Violations found in cycle N for killed loads raise no flush request, and the store address stages of a killed store are dropped. At the end of cycle N both tails point just past the youngest surviving entry, so those entries can be allocated from cycle N+1. The store buffer holds only retired stores and is never flushed. A flush older than an op that commits in the same cycle is illegal, and once an SC or AMO is at the ROB head the ROB must not flush its position until it commits, unless it completed with an exception, because the L1D may already have performed it (a checker flags both). An LR may be flushed, and its late response on the atomic port is then dropped.
+A flush in cycle N kills every LQ and SQ entry at or younger than ``fl_rob``, drops killed loads in every pipe stage and cancels their waits. Violations found in cycle N for killed loads raise no flush request, and the store address stages of a killed store are dropped. At the end of cycle N both tails point just past the youngest surviving entry, so those entries can be allocated from cycle N+1. The store buffer holds only retired stores and is never flushed. A flush older than an op that commits in the same cycle is illegal, and once an SC or AMO is at the ROB head the ROB must not flush its position until it commits, unless it completed with an exception, because the L1D may already have performed it (a checker flags both). An LR or a fence may be flushed at any time before it commits. The request of a flushed LR stays on the atomic port until it is taken, its response is dropped, and no other atomic op executes before that response has arrived.
 
 Commit and ROB head
 ~~~~~~~~~~~~~~~~~~~
@@ -444,33 +446,35 @@ L1D atomic port
    * - ``l1at_req_fn``
      - out
      - 4
-     - AMO function
+     - AMO function of the op word, 0 for LR and SC
    * - ``l1at_req_addr``, ``l1at_req_size``
      - out
      - 56, 2
-     - naturally aligned address and size
+     - address and access size of the op, naturally aligned
    * - ``l1at_req_data``
      - out
      - 64
-     - SC data or AMO operand, right-aligned
+     - SC data or AMO operand, right-aligned as transferred on ``sd_data``, 0 for LR
    * - ``l1at_rsp_valid``
      - in
      - 1
-     - response, any number of cycles after the request, one for each request
+     - response, one for each request, in a cycle after the request transfer
    * - ``l1at_rsp_data``
      - in
      - 64
-     - old memory value, right-aligned, for LR and AMOs
+     - old memory value, right-aligned, for LR and AMOs. Bits above the access size are ignored
    * - ``l1at_rsp_err``
      - in
      - 1
-     - access fault
+     - access fault, nothing was read or written
    * - ``l1at_rsp_sc_fail``
      - in
      - 1
-     - SC did not write
+     - SC did not write. Ignored for LR and AMOs
 
-The reservation of LR and SC is kept by the L1D, because invalidations reach its array first. LR sets it when it reads the array. An invalidation or eviction of the line, a store to the line from another hart, or any SC clears it. SC checks the reservation and writes in one indivisible step and reports the outcome in ``l1at_rsp_sc_fail``.
+The unit raises ``l1at_req_valid`` in the cycle after an LR, SC or AMO executes and holds it with an unchanged payload until ``l1at_req_ready`` is high. At most one request is outstanding. A request is outstanding from its transfer until its response, and the next request is raised no earlier than the cycle after that response. The L1D performs a request as one indivisible step between its transfer and its response, and every load request accepted after the response cycle sees the result.
+
+The reservation of LR and SC is kept by the L1D, because invalidations reach its array first. LR sets it when it reads the array. An invalidation or eviction of the line, a store to the line from another hart, or any SC clears it. SC checks the reservation and writes in one indivisible step and reports the outcome in ``l1at_rsp_sc_fail``. The unit completes the SC with 0 when that bit is low and 1 when it is high.
 
 Coherence
 ~~~~~~~~~
@@ -587,7 +591,7 @@ A load inside one line whose outcome is an L1D hit or a forward is written back 
    * - no overlapping store, L1D error
      - written back with a load access fault (cause 5)
 
-Overlap means the same line address and at least one common byte. The search looks only at SQ ops older than the load, and every store buffer entry is older than every load in the LQ. A load that is waiting for an SQ op's data or commit and finds that the op has committed reissues and is then served by the store buffer or the L1D.
+Overlap means the same line address and at least one common byte. An LR, a fence and an SQ op that took an exception at its address overlap no load. The search looks only at SQ ops older than the load, and every store buffer entry is older than every load in the LQ. A load that is waiting for an SQ op's data or commit and finds that the op has committed reissues and is then served by the store buffer or the L1D.
 
 Ordering
 --------
@@ -600,7 +604,7 @@ Every load that retires returns, byte by byte, the value of the youngest store o
    * - Event
      - Loads flushed
      - Cause
-   * - a store address transferred in cycle N overlaps a younger load that has passed S1, did not forward from a store at least as young as this one, and is not waiting to reissue
+   * - a store, SC or AMO address transferred in cycle N overlaps a younger load that has passed S1, did not forward from a store at least as young as this one, and is not waiting to reissue
      - the oldest such load, with ``fr_valid`` output no later than cycle N+3 (N+4 when that load crosses a line and its first pass was in S1 in cycle N)
      - 0
    * - a load in S2 finds a younger load of the same line that has passed S1 and was marked by an invalidation or eviction
@@ -612,9 +616,44 @@ Every load that retires returns, byte by byte, the value of the youngest store o
 
 A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. The one exception is a load whose S3 is in cycle N+2 for a store address transferred in cycle N and that goes to a wait there: it is still a candidate of that store, and its flush request is output and counted in FLUSH_STORE_LOAD like any other, because the decision is taken from registered state before the L1D answers. A load whose address generation faulted is never a candidate. A line-crossing load records one forward source for both halves, which is the older of the two. A half that read the L1D or the store buffer counts as older than every SQ op, so a load of which either half did not forward from an SQ op is a candidate of every older store that overlaps either half. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
 
-An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5. A misaligned LR, SC or AMO completes with an address-misaligned exception and no memory access.
+An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5.
 
-LR, SC, AMOs and fences execute when they are at the SQ head and their ROB position equals ``rob_head``. FENCE with W in its predecessor set, LR, SC and AMOs also wait until the store buffer is empty. A younger load that overlaps an SC or AMO waits until that op has committed.
+Atomics and fences
+------------------
+
+LR, SC, AMOs, FENCE and FENCE.TSO are dispatched in SQ slots and execute one at a time at the head of both queues. An op executes in the first cycle H in which all of these hold:
+
+* it is the SQ head, which it is from the cycle after the last older SQ op commits;
+* ``rob_head`` equals its ROB position;
+* an LR, SC or AMO has had its address transferred before H, and an SC or AMO also its data;
+* a FENCE with W in its predecessor set, an LR, an SC and an AMO find the store buffer empty, so every committed doubleword has been transferred on a store lane before H;
+* ``fl_valid`` is low;
+* no request is outstanding on the atomic port.
+
+An LR, SC or AMO raises its request in cycle H+1 and its completion is output in cycle R+3 for a response in cycle R. A fence uses no port and its completion is output in cycle H+3. An LR, SC or AMO that completed with an exception at its address never executes. A committed LR, SC, AMO or fence writes no store buffer entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Waits for an empty store buffer
+     - Runs the acquire check
+   * - FENCE
+     - when W is in its predecessor set
+     - when R is in its successor set
+   * - FENCE.TSO
+     - no
+     - yes
+   * - LR
+     - yes
+     - yes
+   * - SC, AMO
+     - yes
+     - when aq is set
+
+The acquire check of an op looks for a younger load that has passed S1 and was marked, and any such load is flushed with cause 2 (see the flush request table). It runs two cycles before the op's completion is output, so ``fr_valid`` is output no later than the completion. The rl bit adds no wait of its own.
+
+An SC or AMO is a store for the load search, so a younger load that overlaps it waits until it has committed, whether or not an SC wrote, and its address starts a reverse search like a store address. An LR and a fence never match a load search and start no reverse search. A younger load of an LR's address may therefore read the L1D before the LR executes, and the LR's acquire check flushes it if its line was invalidated or evicted since.
 
 Requests that meet
 ------------------
