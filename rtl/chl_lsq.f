@@ -7,5 +7,6 @@ chl_ldpipe.v
 chl_lq.v
 chl_replay.v
 chl_sb.v
+chl_atomic.v
 chl_regs.v
 chl_lsq.v

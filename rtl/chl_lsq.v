@@ -507,6 +507,15 @@ module chl_lsq (
   wire [LQ_ENTRIES-1:0] lq_ll_cand1;
   wire [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
 
+  // atomics and fences
+  wire sq_at_ready;
+  wire at_cpl_valid;
+  wire at_cpl_exc;
+  wire [CAUSE_W-1:0] at_cpl_cause;
+  wire [DATA_W-1:0] at_cpl_data;
+  wire at_acq_valid;
+  wire [ROB_POS_W-1:0] at_acq_rob;
+
   // control
   wire reg_conservative;
   wire reg_mdp_disable;
@@ -688,7 +697,12 @@ module chl_lsq (
       .cpl1_rob            (cpl1_rob),
       .cpl1_exc            (cpl1_exc),
       .cpl1_cause          (cpl1_cause),
-      .cpl1_data           (cpl1_data)
+      .cpl1_data           (cpl1_data),
+      .sq_at_ready         (sq_at_ready),
+      .at_cpl_valid        (at_cpl_valid),
+      .at_cpl_exc          (at_cpl_exc),
+      .at_cpl_cause        (at_cpl_cause),
+      .at_cpl_data         (at_cpl_data)
   );
 
   chl_ldpipe #(
@@ -1057,7 +1071,6 @@ module chl_lsq (
       .cm_ld_cnt           (cm_ld_cnt),
       .cm_sq_cnt           (cm_sq_cnt),
       .sb_cm_fire          (sb_cm_fire),
-      .rob_head            (rob_head),
       .sq_head0_op         (sq_head0_op),
       .sq_head0_rob        (sq_head0_rob),
       .sq_head0_line       (sq_head0_line),
@@ -1086,17 +1099,6 @@ module chl_lsq (
       .l1st1_addr          (l1st1_addr),
       .l1st1_data          (l1st1_data),
       .l1st1_mask          (l1st1_mask),
-      .l1at_req_valid      (l1at_req_valid),
-      .l1at_req_ready      (l1at_req_ready),
-      .l1at_req_kind       (l1at_req_kind),
-      .l1at_req_fn         (l1at_req_fn),
-      .l1at_req_addr       (l1at_req_addr),
-      .l1at_req_size       (l1at_req_size),
-      .l1at_req_data       (l1at_req_data),
-      .l1at_rsp_valid      (l1at_rsp_valid),
-      .l1at_rsp_data       (l1at_rsp_data),
-      .l1at_rsp_err        (l1at_rsp_err),
-      .l1at_rsp_sc_fail    (l1at_rsp_sc_fail),
       .lp0_s1_search       (lp0_s1_search),
       .lp0_s1_line         (lp0_s1_line),
       .lp0_s1_start        (lp0_s1_start),
@@ -1121,6 +1123,43 @@ module chl_lsq (
       .sb_valid            (sb_valid),
       .sb_empty            (sb_empty),
       .sb_ev_stores        (sb_ev_stores)
+  );
+
+  chl_atomic #(
+      .LQ_ENTRIES (LQ_ENTRIES),
+      .SQ_ENTRIES (SQ_ENTRIES),
+      .SB_ENTRIES (SB_ENTRIES),
+      .MDP_ENTRIES(MDP_ENTRIES)
+  ) u_atomic (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rob_head        (rob_head),
+      .sb_empty        (sb_empty),
+      .fl_valid        (fl_valid),
+      .fl_rob          (fl_rob),
+      .sq_at_ready     (sq_at_ready),
+      .sq_head0_op     (sq_head0_op),
+      .sq_head0_rob    (sq_head0_rob),
+      .sq_head0_line   (sq_head0_line),
+      .sq_head0_start  (sq_head0_start),
+      .sq_head0_data   (sq_head0_data),
+      .l1at_req_valid  (l1at_req_valid),
+      .l1at_req_ready  (l1at_req_ready),
+      .l1at_req_kind   (l1at_req_kind),
+      .l1at_req_fn     (l1at_req_fn),
+      .l1at_req_addr   (l1at_req_addr),
+      .l1at_req_size   (l1at_req_size),
+      .l1at_req_data   (l1at_req_data),
+      .l1at_rsp_valid  (l1at_rsp_valid),
+      .l1at_rsp_data   (l1at_rsp_data),
+      .l1at_rsp_err    (l1at_rsp_err),
+      .l1at_rsp_sc_fail(l1at_rsp_sc_fail),
+      .at_acq_valid    (at_acq_valid),
+      .at_acq_rob      (at_acq_rob),
+      .at_cpl_valid    (at_cpl_valid),
+      .at_cpl_exc      (at_cpl_exc),
+      .at_cpl_cause    (at_cpl_cause),
+      .at_cpl_data     (at_cpl_data)
   );
 
   chl_regs #(

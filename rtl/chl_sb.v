@@ -6,7 +6,6 @@ module chl_sb (
     cm_ld_cnt,
     cm_sq_cnt,
     sb_cm_fire,
-    rob_head,
     sq_head0_op,
     sq_head0_rob,
     sq_head0_line,
@@ -35,17 +34,6 @@ module chl_sb (
     l1st1_addr,
     l1st1_data,
     l1st1_mask,
-    l1at_req_valid,
-    l1at_req_ready,
-    l1at_req_kind,
-    l1at_req_fn,
-    l1at_req_addr,
-    l1at_req_size,
-    l1at_req_data,
-    l1at_rsp_valid,
-    l1at_rsp_data,
-    l1at_rsp_err,
-    l1at_rsp_sc_fail,
     lp0_s1_search,
     lp0_s1_line,
     lp0_s1_start,
@@ -88,7 +76,6 @@ module chl_sb (
   input [CNT2_W-1:0] cm_ld_cnt;
   input [CNT2_W-1:0] cm_sq_cnt;
   output sb_cm_fire;
-  input [ROB_POS_W-1:0] rob_head;
 
   // head entry 0
   input [OP_W-1:0] sq_head0_op;
@@ -125,19 +112,6 @@ module chl_sb (
   output [DW_W-1:0] l1st1_addr;
   output [DATA_W-1:0] l1st1_data;
   output [DW_BYTES-1:0] l1st1_mask;
-
-  // atomic port
-  output l1at_req_valid;
-  input l1at_req_ready;
-  output [ATOM_KIND_W-1:0] l1at_req_kind;
-  output [AMO_FN_W-1:0] l1at_req_fn;
-  output [PA_W-1:0] l1at_req_addr;
-  output [SIZE_W-1:0] l1at_req_size;
-  output [DATA_W-1:0] l1at_req_data;
-  input l1at_rsp_valid;
-  input [DATA_W-1:0] l1at_rsp_data;
-  input l1at_rsp_err;
-  input l1at_rsp_sc_fail;
 
   // load pipe 0 search and read
   input lp0_s1_search;
@@ -247,16 +221,10 @@ module chl_sb (
   // inputs not used yet
   wire sb_unused_inputs = ^{
     cm_ld_cnt,
-    rob_head,
     sq_head0_op[OP_W-1:OP_KIND_LSB+KIND_W],
     sq_head0_rob,
     sq_head1_op[OP_W-1:OP_KIND_LSB+KIND_W],
     sq_head1_rob,
-    l1at_req_ready,
-    l1at_rsp_valid,
-    l1at_rsp_data,
-    l1at_rsp_err,
-    l1at_rsp_sc_fail,
     reg_coalesce_disable
   };
 
@@ -441,14 +409,6 @@ module chl_sb (
       end
     endcase
   end
-
-  // atomic port
-  assign l1at_req_valid = 1'b0;
-  assign l1at_req_kind  = {ATOM_KIND_W{1'b0}};
-  assign l1at_req_fn    = {AMO_FN_W{1'b0}};
-  assign l1at_req_addr  = {PA_W{1'b0}};
-  assign l1at_req_size  = {SIZE_W{1'b0}};
-  assign l1at_req_data  = {DATA_W{1'b0}};
 
   // load search
   wire [DW_IN_LINE_W-1:0] lp0_first_dw = lp0_s1_start[LINE_OFF_W-1:DW_OFF_W];

@@ -100,7 +100,12 @@ module chl_sq (
     cpl1_rob,
     cpl1_exc,
     cpl1_cause,
-    cpl1_data
+    cpl1_data,
+    sq_at_ready,
+    at_cpl_valid,
+    at_cpl_exc,
+    at_cpl_cause,
+    at_cpl_data
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -234,6 +239,13 @@ module chl_sq (
   output [CAUSE_W-1:0] cpl1_cause;
   output [DATA_W-1:0] cpl1_data;
 
+  // atomics and fences at the head
+  output sq_at_ready;
+  input at_cpl_valid;
+  input at_cpl_exc;
+  input [CAUSE_W-1:0] at_cpl_cause;
+  input [DATA_W-1:0] at_cpl_data;
+
   `include "chl_age.vh"
 
   localparam [SQ_ENTRIES-1:0] ENTRY_ZERO = 1;
@@ -278,6 +290,7 @@ module chl_sq (
   reg [ROB_POS_W-1:0] cpl0_rob;
   reg cpl0_exc;
   reg [CAUSE_W-1:0] cpl0_cause;
+  reg [DATA_W-1:0] cpl0_data;
   reg cpl1_valid;
   reg [ROB_POS_W-1:0] cpl1_rob;
   reg cpl1_exc;
@@ -373,7 +386,7 @@ module chl_sq (
     if (!rst_n) begin
       sq_a1_valid <= 1'b0;
     end else begin
-      sq_a1_valid <= sa_accept & ~sa_exc;
+      sq_a1_valid <= sa_accept & ~sa_exc & ~sa_lr;
     end
   end
 
@@ -404,8 +417,9 @@ module chl_sq (
     end
   end
 
-  wire [SQ_ENTRIES-1:0] sq_cpl_req = sq_valid & sq_store & ~sq_reported & sq_addr_settled &
-      (sq_data_ready | sq_exc);
+  // an lr, sc or amo that faults at its address completes here like a store and never executes
+  wire [SQ_ENTRIES-1:0] sq_cpl_req = sq_valid & ~sq_reported & sq_addr_settled &
+      ((sq_store & sq_data_ready) | sq_exc);
 
   chl_pick_oldest #(
       .N    (SQ_ENTRIES),
@@ -421,6 +435,24 @@ module chl_sq (
       .second_idx  (cpl_second_idx)
   );
 
+  // head entries
+  wire [SQ_IDX_W-1:0] head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
+  wire [SQ_IDX_W-1:0] head1_idx = (head0_idx == LAST_INDEX) ? {SQ_IDX_W{1'b0}} : head0_idx + INDEX_ONE;
+
+  // atomics and fences at the head
+  wire [KIND_W-1:0] head0_kind = sq_op[head0_idx*OP_W+OP_KIND_LSB+:KIND_W];
+  wire head0_wants_data = (head0_kind == KIND_SC) | (head0_kind == KIND_AMO);
+  assign sq_at_ready = sq_valid[head0_idx] & (head0_kind != KIND_STORE) & ~sq_reported[head0_idx] &
+      ~sq_exc[head0_idx] & sq_addr_ready[head0_idx] &
+      (sq_data_ready[head0_idx] | ~head0_wants_data);
+
+  // the head op is older than every store, so an atomic result takes cpl0 and the second store
+  // waits
+  wire [SQ_ENTRIES-1:0] head0_oh = ENTRY_ZERO << head0_idx;
+  wire at_cpl_killed = |(head0_oh & sq_kill);
+  wire [SQ_ENTRIES-1:0] at_cpl_oh = {SQ_ENTRIES{at_cpl_valid}} & head0_oh;
+  wire [SQ_ENTRIES-1:0] cpl_second_report = at_cpl_valid ? {SQ_ENTRIES{1'b0}} : cpl_second_oh;
+
   // entry control update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,10 +467,10 @@ module chl_sq (
       sq_valid <= (sq_valid & ~sq_kill & ~alloc_sq_commit) | sq_alloc_we;
       sq_addr_ready <= (sq_addr_ready & ~sq_alloc_we) | sq_alloc_addr_ready | sq_sa_we;
       sq_data_ready <= (sq_data_ready & ~sq_alloc_we) | sq_sd_we;
-      sq_range_valid <= (sq_range_valid & ~sq_alloc_we) | (sq_sa_we & {SQ_ENTRIES{~sa_exc}});
+      sq_range_valid <= (sq_range_valid & ~sq_alloc_we) | (sq_sa_we & {SQ_ENTRIES{~sa_exc & ~sa_lr}});
       sq_addr_settled <= sq_addr_ready & ~sq_alloc_we;
       sq_exc <= (sq_exc & ~sq_alloc_we) | (sq_sa_we & {SQ_ENTRIES{sa_exc}});
-      sq_reported <= (sq_reported & ~sq_alloc_we) | cpl_first_oh | cpl_second_oh;
+      sq_reported <= (sq_reported & ~sq_alloc_we) | at_cpl_oh | cpl_first_oh | cpl_second_report;
     end
   end
 
@@ -544,9 +576,6 @@ module chl_sq (
   );
 
   // head entries for commit
-  wire [SQ_IDX_W-1:0] head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
-  wire [SQ_IDX_W-1:0] head1_idx = (head0_idx == LAST_INDEX) ? {SQ_IDX_W{1'b0}} : head0_idx + INDEX_ONE;
-
   assign sq_head0_op = sq_op[head0_idx*OP_W+:OP_W];
   assign sq_head0_rob = sq_rob[head0_idx*ROB_POS_W+:ROB_POS_W];
   assign sq_head0_line = sq_line[head0_idx*LINE_W+:LINE_W];
@@ -579,12 +608,26 @@ module chl_sq (
       cpl0_rob   <= {ROB_POS_W{1'b0}};
       cpl0_exc   <= 1'b0;
       cpl0_cause <= {CAUSE_W{1'b0}};
+      cpl0_data  <= {DATA_W{1'b0}};
       cpl1_valid <= 1'b0;
       cpl1_rob   <= {ROB_POS_W{1'b0}};
       cpl1_exc   <= 1'b0;
       cpl1_cause <= {CAUSE_W{1'b0}};
+    end else if (at_cpl_valid) begin
+      cpl0_valid <= ~at_cpl_killed;
+      cpl0_rob   <= sq_head0_rob;
+      cpl0_exc   <= at_cpl_exc;
+      cpl0_cause <= at_cpl_cause;
+      cpl0_data  <= at_cpl_data;
+      cpl1_valid <= cpl_first_valid & ~cpl_first_killed;
+      if (cpl_first_valid) begin
+        cpl1_rob   <= sq_rob[cpl_first_idx*ROB_POS_W+:ROB_POS_W];
+        cpl1_exc   <= sq_exc[cpl_first_idx];
+        cpl1_cause <= sq_cause[cpl_first_idx*CAUSE_W+:CAUSE_W];
+      end
     end else begin
       cpl0_valid <= cpl_first_valid & ~cpl_first_killed;
+      cpl0_data  <= {DATA_W{1'b0}};
       cpl1_valid <= cpl_second_valid & ~cpl_second_killed;
       if (cpl_first_valid) begin
         cpl0_rob   <= sq_rob[cpl_first_idx*ROB_POS_W+:ROB_POS_W];
@@ -599,8 +642,7 @@ module chl_sq (
     end
   end
 
-  // stores have no result
-  assign cpl0_data = {DATA_W{1'b0}};
+  // only an lr, sc or amo has a result, and it always leaves on cpl0
   assign cpl1_data = {DATA_W{1'b0}};
 
 endmodule
