@@ -26,7 +26,8 @@ MUTANT_SIM := verilator
 
 TEST_SUITES := \
 	--suite dv/tb.f tb chl_lsq dv/tests/tests.txt \
-	--suite dv/unit/sq/sq.f tb_sq chl_sq dv/unit/sq/tests.txt
+	--suite dv/unit/sq/sq.f tb_sq chl_sq dv/unit/sq/tests.txt \
+	--suite dv/unit/atomic/atomic.f tb_atomic chl_atomic dv/unit/atomic/tests.txt
 
 .PHONY: all lint format test elab model mutants tools clean $(addprefix lint-,$(LINT_BUILDS))
 

@@ -9,6 +9,7 @@ checkers/chl_ldpipe_chk.sv
 checkers/chl_lq_chk.sv
 checkers/chl_replay_chk.sv
 checkers/chl_sb_chk.sv
+checkers/chl_atomic_chk.sv
 tb/tb_rob.sv
 tb/tb_agu.sv
 tb/tb_l1d.sv

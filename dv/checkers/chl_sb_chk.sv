@@ -6,7 +6,6 @@ module chl_sb_chk (
     cm_ld_cnt,
     cm_sq_cnt,
     sb_cm_fire,
-    rob_head,
     sq_head0_op,
     sq_head0_rob,
     sq_head0_line,
@@ -35,17 +34,6 @@ module chl_sb_chk (
     l1st1_addr,
     l1st1_data,
     l1st1_mask,
-    l1at_req_valid,
-    l1at_req_ready,
-    l1at_req_kind,
-    l1at_req_fn,
-    l1at_req_addr,
-    l1at_req_size,
-    l1at_req_data,
-    l1at_rsp_valid,
-    l1at_rsp_data,
-    l1at_rsp_err,
-    l1at_rsp_sc_fail,
     lp0_s1_search,
     lp0_s1_line,
     lp0_s1_start,
@@ -97,7 +85,6 @@ module chl_sb_chk (
   input [CNT2_W-1:0] cm_ld_cnt;
   input [CNT2_W-1:0] cm_sq_cnt;
   input sb_cm_fire;
-  input [ROB_POS_W-1:0] rob_head;
   input [OP_W-1:0] sq_head0_op;
   input [ROB_POS_W-1:0] sq_head0_rob;
   input [LINE_W-1:0] sq_head0_line;
@@ -126,17 +113,6 @@ module chl_sb_chk (
   input [DW_W-1:0] l1st1_addr;
   input [DATA_W-1:0] l1st1_data;
   input [DW_BYTES-1:0] l1st1_mask;
-  input l1at_req_valid;
-  input l1at_req_ready;
-  input [ATOM_KIND_W-1:0] l1at_req_kind;
-  input [AMO_FN_W-1:0] l1at_req_fn;
-  input [PA_W-1:0] l1at_req_addr;
-  input [SIZE_W-1:0] l1at_req_size;
-  input [DATA_W-1:0] l1at_req_data;
-  input l1at_rsp_valid;
-  input [DATA_W-1:0] l1at_rsp_data;
-  input l1at_rsp_err;
-  input l1at_rsp_sc_fail;
   input lp0_s1_search;
   input [LINE_W-1:0] lp0_s1_line;
   input [LINE_OFF_W-1:0] lp0_s1_start;
@@ -457,10 +433,6 @@ module chl_sb_chk (
   ))
   else $error("chl_sb: lane 1 entry not moved to lane 0 after a lane 0 transfer alone");
 
-  a_atomic_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !l1at_req_valid)
-  else $error("chl_sb: atomic request in a build without atomics");
-
   // drain order
   a_lane0_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -532,7 +504,6 @@ bind chl_sb chl_sb_chk #(
     .cm_ld_cnt(cm_ld_cnt),
     .cm_sq_cnt(cm_sq_cnt),
     .sb_cm_fire(sb_cm_fire),
-    .rob_head(rob_head),
     .sq_head0_op(sq_head0_op),
     .sq_head0_rob(sq_head0_rob),
     .sq_head0_line(sq_head0_line),
@@ -561,17 +532,6 @@ bind chl_sb chl_sb_chk #(
     .l1st1_addr(l1st1_addr),
     .l1st1_data(l1st1_data),
     .l1st1_mask(l1st1_mask),
-    .l1at_req_valid(l1at_req_valid),
-    .l1at_req_ready(l1at_req_ready),
-    .l1at_req_kind(l1at_req_kind),
-    .l1at_req_fn(l1at_req_fn),
-    .l1at_req_addr(l1at_req_addr),
-    .l1at_req_size(l1at_req_size),
-    .l1at_req_data(l1at_req_data),
-    .l1at_rsp_valid(l1at_rsp_valid),
-    .l1at_rsp_data(l1at_rsp_data),
-    .l1at_rsp_err(l1at_rsp_err),
-    .l1at_rsp_sc_fail(l1at_rsp_sc_fail),
     .lp0_s1_search(lp0_s1_search),
     .lp0_s1_line(lp0_s1_line),
     .lp0_s1_start(lp0_s1_start),

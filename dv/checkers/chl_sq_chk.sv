@@ -101,7 +101,12 @@ module chl_sq_chk (
     cpl1_exc,
     cpl1_cause,
     cpl1_data,
-    sq_valid
+    sq_valid,
+    sq_at_ready,
+    at_cpl_valid,
+    at_cpl_exc,
+    at_cpl_cause,
+    at_cpl_data
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -239,6 +244,13 @@ module chl_sq_chk (
   // entry valid bits of the queue
   input [SQ_ENTRIES-1:0] sq_valid;
 
+  // atomics and fences at the head
+  input sq_at_ready;
+  input at_cpl_valid;
+  input at_cpl_exc;
+  input [CAUSE_W-1:0] at_cpl_cause;
+  input [DATA_W-1:0] at_cpl_data;
+
   localparam [SQ_ENTRIES-1:0] ENTRY_ZERO = 1;
   localparam [LINE_OFF_W:0] OFFSET_ONE = 1;
   localparam int LINE_LAST_BYTE = (1 << LINE_OFF_W) - 1;
@@ -293,6 +305,15 @@ module chl_sq_chk (
   logic [LINE_W-1:0] sa_expected_line2;
   logic [SQ_IDX_W-1:0] head0_idx;
   logic [SQ_IDX_W-1:0] head1_idx;
+
+  // ops that complete only after executing at the head, and the result handed over for them
+  logic [SQ_ENTRIES-1:0] shadow_executes;
+  logic at_ready_expected;
+  logic at_cpl_valid_last;
+  logic at_cpl_exc_last;
+  logic [CAUSE_W-1:0] at_cpl_cause_last;
+  logic [DATA_W-1:0] at_cpl_data_last;
+  logic [SQ_IDX_W-1:0] head0_idx_last;
 
   function automatic logic kind_fence(input logic [OP_W-1:0] op);
     return op[OP_KIND_LSB+:KIND_W] == KIND_FENCE || op[OP_KIND_LSB+:KIND_W] == KIND_FENCE_TSO;
@@ -355,13 +376,32 @@ module chl_sq_chk (
     cpl1_expected_cause = '0;
     cpl_in_order = rob_older(cpl0_rob, cpl1_rob);
     for (int e = 0; e < SQ_ENTRIES; e++) begin
+      shadow_executes[e] = shadow_valid[e] && shadow_kind[e] != KIND_STORE && !shadow_exc[e];
       cpl0_entry[e] = shadow_valid[e] && shadow_rob[e] == cpl0_rob;
       cpl1_entry[e] = shadow_valid[e] && shadow_rob[e] == cpl1_rob;
-      cpl_allowed[e] = shadow_has_addr[e] && cycle >= addr_cycle[e] + 3 &&
-          (shadow_exc[e] || (shadow_has_data[e] && cycle >= data_cycle[e] + 2));
+      if (shadow_executes[e]) cpl_allowed[e] = at_cpl_valid_last && e == int'(head0_idx_last);
+      else
+        cpl_allowed[e] = shadow_has_addr[e] && cycle >= addr_cycle[e] + 3 &&
+            (shadow_exc[e] || (shadow_has_data[e] && cycle >= data_cycle[e] + 2));
       if (cpl0_entry[e]) cpl0_expected_cause = shadow_cause[e];
       if (cpl1_entry[e]) cpl1_expected_cause = shadow_cause[e];
     end
+    at_ready_expected = shadow_executes[head0_idx] && !shadow_completed[head0_idx] &&
+        !(cpl0_valid && cpl0_entry[head0_idx]) &&
+        (shadow_fence[head0_idx] || shadow_has_addr[head0_idx]) &&
+        (!shadow_wants_data[head0_idx] || shadow_has_data[head0_idx]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) at_cpl_valid_last <= 1'b0;
+    else at_cpl_valid_last <= at_cpl_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    at_cpl_exc_last <= at_cpl_exc;
+    at_cpl_cause_last <= at_cpl_cause;
+    at_cpl_data_last <= at_cpl_data;
+    head0_idx_last <= head0_idx;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -431,7 +471,7 @@ module chl_sq_chk (
     if (!rst_n) begin
       a1_expected_valid <= 1'b0;
     end else begin
-      a1_expected_valid <= sa_write != '0 && !sa_expected_exc;
+      a1_expected_valid <= sa_write != '0 && !sa_expected_exc && shadow_kind[sa_idx] != KIND_LR;
       if (sa_fire) begin
         a1_expected_idx   <= sa_idx;
         a1_expected_rob   <= shadow_rob[sa_idx];
@@ -457,23 +497,26 @@ module chl_sq_chk (
   logic [SQ_ENTRIES-1:0] lp1_expected_oh;
   logic lp1_expected_unknown;
   logic [SQ_ENTRIES-1:0] shadow_range;
+  logic [SQ_ENTRIES-1:0] shadow_searched;
 
   always_comb begin
     int lp0_best;
     int lp1_best;
     shadow_range = shadow_has_addr & ~shadow_exc;
+    for (int e = 0; e < SQ_ENTRIES; e++)
+      shadow_searched[e] = shadow_range[e] && shadow_kind[e] != KIND_LR;
     lp0_best = -1;
     lp1_best = -1;
     for (int e = 0; e < SQ_ENTRIES; e++) begin
       lp0_first_half[e] = first_half_overlaps(e, lp0_s1_line, lp0_s1_start, lp0_s1_end);
       lp0_second_half[e] = second_half_overlaps(e, lp0_s1_line, lp0_s1_start, lp0_s1_end);
-      lp0_expected_match[e] = lp0_s1_search && lp0_s1_mask[e] && shadow_range[e] &&
+      lp0_expected_match[e] = lp0_s1_search && lp0_s1_mask[e] && shadow_searched[e] &&
           (lp0_first_half[e] || lp0_second_half[e]);
       if (lp0_expected_match[e] && (lp0_best < 0 || rob_older(shadow_rob[lp0_best], shadow_rob[e])))
         lp0_best = e;
       lp1_first_half[e] = first_half_overlaps(e, lp1_s1_line, lp1_s1_start, lp1_s1_end);
       lp1_second_half[e] = second_half_overlaps(e, lp1_s1_line, lp1_s1_start, lp1_s1_end);
-      lp1_expected_match[e] = lp1_s1_search && lp1_s1_mask[e] && shadow_range[e] &&
+      lp1_expected_match[e] = lp1_s1_search && lp1_s1_mask[e] && shadow_searched[e] &&
           (lp1_first_half[e] || lp1_second_half[e]);
       if (lp1_expected_match[e] && (lp1_best < 0 || rob_older(shadow_rob[lp1_best], shadow_rob[e])))
         lp1_best = e;
@@ -709,9 +752,18 @@ module chl_sq_chk (
 
   cpl0_exception :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl0_valid |-> cpl0_exc == ((cpl0_entry & shadow_exc) != '0) &&
+      cpl0_valid && (cpl0_entry & shadow_executes) == '0 |->
+      cpl0_exc == ((cpl0_entry & shadow_exc) != '0) &&
       (!cpl0_exc || cpl0_cause == cpl0_expected_cause) && cpl0_data == '0)
   else $error("cpl0 rob %h exc %b cause %0d data %h", cpl0_rob, cpl0_exc, cpl0_cause, cpl0_data);
+
+  cpl0_executed_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl0_valid && (cpl0_entry & shadow_executes) != '0 |->
+      cpl0_exc == at_cpl_exc_last && (!cpl0_exc || cpl0_cause == at_cpl_cause_last) &&
+      cpl0_data == at_cpl_data_last)
+  else $error("cpl0 rob %h exc %b cause %0d data %h differs from the atomic result", cpl0_rob,
+              cpl0_exc, cpl0_cause, cpl0_data);
 
   cpl1_live :
   assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> $onehot(cpl1_entry))
@@ -727,6 +779,11 @@ module chl_sq_chk (
       cpl1_valid |-> (cpl1_entry & shadow_completed) == '0)
   else $error("cpl1 rob %h completes a second time", cpl1_rob);
 
+  cpl1_not_executed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl1_valid |-> (cpl1_entry & shadow_executes) == '0)
+  else $error("cpl1 rob %h completes an atomic or fence", cpl1_rob);
+
   cpl1_exception :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl1_valid |-> cpl1_exc == ((cpl1_entry & shadow_exc) != '0) &&
@@ -736,6 +793,16 @@ module chl_sq_chk (
   cpl_order :
   assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> cpl0_valid && cpl_in_order)
   else $error("cpl1 rob %h without an older cpl0", cpl1_rob);
+
+  // atomics and fences
+  at_ready_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_at_ready == at_ready_expected)
+  else $error("sq_at_ready %b, expected %b for head entry %0d", sq_at_ready, at_ready_expected,
+              head0_idx);
+
+  at_cpl_for_head :
+  assert property (@(posedge clk) disable iff (!rst_n) at_cpl_valid |-> sq_at_ready)
+  else $error("atomic result for head entry %0d, which is not waiting for one", head0_idx);
 
   // cases worth seeing
   two_completions :
@@ -877,5 +944,10 @@ bind chl_sq chl_sq_chk #(
     .cpl1_exc(cpl1_exc),
     .cpl1_cause(cpl1_cause),
     .cpl1_data(cpl1_data),
-    .sq_valid(sq_valid)
+    .sq_valid(sq_valid),
+    .sq_at_ready(sq_at_ready),
+    .at_cpl_valid(at_cpl_valid),
+    .at_cpl_exc(at_cpl_exc),
+    .at_cpl_cause(at_cpl_cause),
+    .at_cpl_data(at_cpl_data)
 );

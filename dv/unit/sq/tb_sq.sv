@@ -97,6 +97,7 @@ module tb_sq;
   wire cpl1_exc;
   wire [CAUSE_W-1:0] cpl1_cause;
   wire [DATA_W-1:0] cpl1_data;
+  wire sq_at_ready;
 
   chl_sq #(
       .LQ_ENTRIES (LQ_ENTRIES),
@@ -192,7 +193,12 @@ module tb_sq;
       .cpl1_rob            (cpl1_rob),
       .cpl1_exc            (cpl1_exc),
       .cpl1_cause          (cpl1_cause),
-      .cpl1_data           (cpl1_data)
+      .cpl1_data           (cpl1_data),
+      .sq_at_ready         (sq_at_ready),
+      .at_cpl_valid        (1'b0),
+      .at_cpl_exc          (1'b0),
+      .at_cpl_cause        ('0),
+      .at_cpl_data         ('0)
   );
 
   // reference model of the entries
@@ -387,6 +393,7 @@ module tb_sq;
              ));
     end
     if (sq_sd_fire !== (sd_valid && sd_ready)) fail("sq_sd_fire differs from sd_valid & sd_ready");
+    if (sq_at_ready !== 1'b0) fail("sq_at_ready high with only stores in the queue");
     check_completion(0, cpl0_valid, cpl0_rob, cpl0_exc, cpl0_cause, cpl0_data);
     check_completion(1, cpl1_valid, cpl1_rob, cpl1_exc, cpl1_cause, cpl1_data);
     check_head(0, sq_head0_op, sq_head0_rob, sq_head0_line, sq_head0_start, sq_head0_end,
