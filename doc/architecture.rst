@@ -20,7 +20,7 @@ Units
    * - Store queue
      - ``chl_sq``
      - 64 entries of op, ROB position, line address, byte range, address-ready, data, data-ready, exception
-     - store address and data ports, the search by both load pipes, the youngest-older select, the completion port
+     - store address and data ports, the search by both load pipes, the youngest-older select, the completion port, the head op for the atomic unit
    * - Load pipe
      - ``chl_ldpipe`` (two)
      - stage registers S1 to S4
@@ -37,6 +37,10 @@ Units
      - ``chl_sb``
      - 16 doubleword entries of address, data and byte mask
      - retires up to two SQ ops a cycle into the buffer and drains it in order through two L1D store lanes
+   * - Atomics and fences
+     - ``chl_atomic``
+     - the op in execution, its request and result
+     - executes LR, SC, AMOs, FENCE and FENCE.TSO at the head of both queues through the L1D atomic port, signals acquire ops to the load queue
    * - Registers
      - ``chl_regs``
      - control and counters
@@ -137,6 +141,41 @@ Commit and store buffer
 -----------------------
 
 The ROB commits up to two loads and two SQ ops a cycle. ``cm_ready`` is a register, high while at least four buffer entries are free. A retired store is split into one buffer entry for each doubleword it touches, with its data shifted into doubleword position and a byte mask. The buffer drains its head on lane 0 and the next entry on lane 1, in order and exactly once. Every buffered store is older than every load in the LQ, so an SQ match always takes precedence over a buffer match.
+
+Atomics and fences
+------------------
+
+``chl_atomic`` executes one op at a time, always the SQ head. The SQ reads the head entry through the port that commit uses and adds ``sq_at_ready``, which is high when the head holds an LR, SC, AMO or fence that has its address and data, has not completed, and took no exception at its address. The atomic unit starts the op when that bit is high, the entry's ROB position equals ``rob_head``, the store buffer is empty where the op needs it, no flush is transferred and the unit is idle. The start decision is one 9-bit compare after the head read, and everything after it runs from registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - start
+     - H
+     - conditions above. The request payload is registered from the head entry
+   * - request
+     - H+1 on
+     - ``l1at_req_valid`` held until the L1D takes it
+   * - finish
+     - R+1, or H+1 for a fence
+     - the response of cycle R is registered as the result: the old value sign-extended from the access size, the SC failure bit, or an access fault. An acquire op pulses ``at_acq_valid`` with its ROB position
+   * - hand-over
+     - R+2, or H+2
+     - ``at_cpl_valid`` to the SQ, which sets the entry's completed bit and registers the result on ``cpl0``
+   * - completion
+     - R+3, or H+3
+     - ``cpl0`` output
+
+The acquire pulse comes two cycles before the completion is output, which is the time the load queue takes to turn a marked younger load into a flush request. An LR, SC or AMO whose address faulted or is misaligned never starts. It completes through the store completion pick like a faulting store, so the exception timing is the same for every SQ op. The SQ head is older than every store, so an atomic result always takes ``cpl0`` and the second store of the pick waits a cycle.
+
+The unit keeps the ROB position of its op and compares it with every flush. A killed op in the finish stage is not handed over. A killed LR keeps its request on the port until it is taken and marks the response to be dropped, and the unit counts as busy until that response, so the port never has two requests outstanding. The ROB never flushes an SC or AMO at its head, so the same logic only ever drops the response of an LR.
+
+The rl bit needs no logic. An op starts only at the ROB head, after every older op has retired, and an LR, SC or AMO also waits until the store buffer has drained the older stores.
+
+An LR gets no range in the SQ and starts no store address pipe, so no load matches it and its address runs no reverse search. An SC or AMO keeps its range like a store: a younger load that selects it reads a kind other than store in S2 and waits for its commit, and its address runs the reverse search like a store address. A committed atomic or fence writes no store buffer entry, because the buffer takes only entries of kind store.
 
 Flush
 -----

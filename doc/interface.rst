@@ -472,7 +472,7 @@ L1D atomic port
      - 1
      - SC did not write. Ignored for LR and AMOs
 
-The unit raises ``l1at_req_valid`` in the cycle after an LR, SC or AMO executes and holds it with an unchanged payload until ``l1at_req_ready`` is high. At most one request is outstanding. A request is outstanding from its transfer until its response, and the next request is raised no earlier than the cycle after that response. The L1D performs a request as one indivisible step between its transfer and its response, and every load request accepted after the response cycle sees the result.
+The unit raises ``l1at_req_valid`` in the cycle after an LR, SC or AMO executes and holds it with an unchanged payload until ``l1at_req_ready`` is high. At most one request is outstanding. A request is outstanding from its transfer up to and including the cycle of its response, and the next request is raised no earlier than two cycles after that response. The L1D performs a request as one indivisible step between its transfer and its response, and every load request accepted after the response cycle sees the result.
 
 The reservation of LR and SC is kept by the L1D, because invalidations reach its array first. LR sets it when it reads the array. An invalidation or eviction of the line, a store to the line from another hart, or any SC clears it. SC checks the reservation and writes in one indivisible step and reports the outcome in ``l1at_rsp_sc_fail``. The unit completes the SC with 0 when that bit is low and 1 when it is high.
 

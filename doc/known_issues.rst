@@ -13,8 +13,8 @@ Features not built
      - State
    * - memory dependence predictor (``MDP_EN``, CTRL.MDP_DISABLE, MDP_CLEAR, PRED_WAIT)
      - not built. Loads speculate blindly whatever ``MDP_EN`` says. The parameter, the register fields and the counter exist, and the counter stays 0
-   * - LR, SC, AMOs, FENCE and FENCE.TSO, the L1D atomic port and the acquire check (flush request cause 2)
-     - not built. These ops must not be dispatched, and the atomic port stays idle
+   * - acquire check (flush request cause 2)
+     - not built. The atomic unit signals every acquire op, but the load queue does not yet look for marked younger loads, so a FENCE, FENCE.TSO, LR or aq atomic flushes nothing and a younger load can keep a value older than the op allows
    * - store buffer coalescing (``SB_COALESCE``, CTRL.COALESCE_DISABLE)
      - not built. Every retired doubleword takes its own entry
 
@@ -27,7 +27,9 @@ Checks not run yet
    * - Check
      - State
    * - directed tests of the protocol model cases that need atomics or fences (:doc:`verification`, Protocol model cases)
-     - waiting for those ops
+     - waiting for an L1D atomic model in the top-level testbench
+   * - LR, SC, AMOs and fences in the top-level testbench
+     - not run. The testbench dispatches none of them and its L1D model refuses atomic requests. The atomic unit runs alone in its own testbench, and the store queue parts (the head ready bit, the result on ``cpl0``, the completion of a faulting or misaligned atomic, no search match and no reverse search for an LR, the wait of a younger load on an SC or AMO) have bound assertions that no test reaches yet
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
 

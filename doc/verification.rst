@@ -252,6 +252,23 @@ Reference-simulator traces
 
 The programs in ``dv/tests/cases/spike`` (overlapping memory moves, list walks, recursion with stack spills, and a mix of load and store sizes) were compiled and run in the reference simulator, and each trace lists their memory operations in program order. After two comment lines, ``M addr dw`` lines give the initial doublewords, then ``L addr size s|u value pc`` and ``S addr size data pc`` lines give the loads and stores. The test loads the ``M`` lines into the L1D model and the reference image, and dispatches the operations as one program with the traced PCs, keeping up to 512 ops ahead of the oldest one. The trace is found beside the testbench sources through ``__FILE__``, and ``+TRACE=path`` reads another file.
 
+Atomic unit testbench
+---------------------
+
+``tb_atomic`` (``dv/unit/atomic``) runs ``chl_atomic`` alone with its bound checker. The testbench plays the SQ head, the ROB head, the store buffer's empty flag, flushes and an L1D that executes the atomic port with a reservation, a response 1 to 6 cycles after the request and random refusals. A random program of 600 LR, SC, AMO, FENCE and FENCE.TSO ops with random sizes, aq, rl and fence sets runs through it. Each op's address and data arrive at random times, and the ROB head sometimes names an older instruction first. For every op the testbench works out the first cycle in which the interface allows it to execute and checks the request in the next cycle, its payload, the result, the completion cycle and the acquire pulse in the cycle before the hand-over. The reservation is lost at random, so SCs fail too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Adds
+   * - ``atomic_unit``
+     - flushes at the op (LR and fences at any time, SC and AMO only before they reach the ROB head) or younger than it in 4% of cycles
+   * - ``atomic_errors``
+     - L1D errors on 15% of requests, after which the ROB flushes the op
+   * - ``atomic_flush``
+     - flushes in 15% of cycles, so that many LRs are killed with their request outstanding
+
 Measurements
 ------------
 
