@@ -630,7 +630,7 @@ LR, SC, AMOs, FENCE and FENCE.TSO are dispatched in SQ slots and execute one at 
 * ``fl_valid`` is low;
 * no request is outstanding on the atomic port.
 
-An LR, SC or AMO raises its request in cycle H+1 and its completion is output in cycle R+3 for a response in cycle R. A fence uses no port and its completion is output in cycle H+3. An LR, SC or AMO that completed with an exception at its address never executes. A committed LR, SC, AMO or fence writes no store buffer entry.
+An LR, SC or AMO raises its request in cycle H+1 and its completion is output in cycle R+3 for a response in cycle R. A fence makes no request and its completion is output in cycle H+3. An LR, SC or AMO that completed with an exception at its address never executes. A committed LR, SC, AMO or fence writes no store buffer entry.
 
 .. list-table::
    :header-rows: 1
