@@ -40,7 +40,7 @@ Working and tested at the top level:
 - commit of two loads and two stores a cycle into the store buffer and in-order drain through two L1D store lanes;
 - the register block and its C header `sw/chl_lsq_regs.h`.
 
-The predictor, atomics, fences and coalescing are specified but not built yet. [The known issues](doc/known_issues.rst) list them with the checks that do not run yet.
+LR, SC, AMOs and fences are executed at the queue heads by `chl_atomic`, which is tested alone in its own testbench but not yet at the top level. The acquire check, the predictor and coalescing are specified but not built yet. [The known issues](doc/known_issues.rst) list them with the checks that do not run yet.
 
 ## Documents
 
