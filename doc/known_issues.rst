@@ -30,6 +30,8 @@ Checks not run yet
      - waiting for an L1D atomic model in the top-level testbench
    * - LR, SC, AMOs and fences in the top-level testbench
      - not run. The testbench dispatches none of them and its L1D model refuses atomic requests. The atomic unit runs alone in its own testbench, and the store queue parts (the head ready bit, the result on ``cpl0``, the completion of a faulting or misaligned atomic, no search match and no reverse search for an LR, the wait of a younger load on an SC or AMO) have bound assertions that no test reaches yet
+   * - deliberate faults in ``chl_atomic``
+     - not drawn, because the mutant script runs its faults against the top-level tests, which dispatch no atomics or fences
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
 
