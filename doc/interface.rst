@@ -566,6 +566,8 @@ A load inside one line whose outcome is an L1D hit or a forward is written back 
      - written back with that exception, no L1D access
    * - an older SQ op has no address yet, and CTRL.CONSERVATIVE is 1
      - replay, ready when every older SQ op has its address. With the bit at 0 the search goes on as if that op did not exist
+   * - the load is predicted, and an older SQ op of its store set has no address yet (CTRL.CONSERVATIVE at 0)
+     - replay, ready when that op has its address or has committed (see Predictor)
    * - the youngest older overlapping SQ op covers every byte, is a store and has its data
      - forward its bytes, whatever the L1D answers
    * - the same, data not yet transferred
@@ -616,6 +618,51 @@ An access that crosses a line is executed as two halves, each inside one line, a
 
 LR, SC, AMOs and fences execute when they are at the SQ head and their ROB position equals ``rob_head``. FENCE with W in its predecessor set, LR, SC and AMOs also wait until the store buffer is empty. A younger load that overlaps an SC or AMO waits until that op has committed.
 
+Predictor
+---------
+
+With ``MDP_EN`` at 1 a load that has been flushed for running ahead of a store waits for that store's address the next time it runs. The predictor keeps a table of ``MDP_ENTRIES`` entries, each a valid bit and an 8-bit store-set ID, indexed by a hash of the PC. With ``MDP_ENTRIES`` = 1024 the index is ``pc[10:1] ^ pc[20:11]``, and in general ``pc[k:1] ^ pc[2k:k+1]`` with k the index width.
+
+Lookup
+~~~~~~
+
+Every load and SQ op allocated in cycle D looks up the entry of its PC in cycle D. A load whose entry is valid is predicted and takes the entry's set, unless CTRL.MDP_DISABLE is 1 in cycle D. A store, SC or AMO whose entry is valid belongs to the entry's set, whatever CTRL.MDP_DISABLE says. LR and fences belong to no set. Both answers stay with the LQ or SQ entry until it is freed, so later training, clears and writes of CTRL do not change them. The lookup sees every training whose flush request was output in cycle D-1 or earlier.
+
+The answer is kept by the end of cycle D+1, before the first S1 of the load (D+2 at the earliest), so no load replays or runs unpredicted for lack of it.
+
+Predicted wait
+~~~~~~~~~~~~~~
+
+In S1 of each pass, a predicted load of set S looks for SQ ops that are older than it, belong to S, and have no address yet. An address counts as there when it was transferred before the load's S1 cycle, as for the search. When there is such an op, the load replays with a predicted wait on the youngest of them (outcome table, above). It is ready when that op's address has been transferred or the op has committed, and is picked at the earliest in the cycle after the address transfer. Every pass makes the check again, so a load waits once for each op of its set that is still without an address when it reissues. PRED_WAIT counts every such replay, one for a line-crossing load whichever half found the op.
+
+The check follows the address generation fault and the conservative check, and comes before the search result, so a predicted load waits even when a younger older store covers it. In conservative mode a predicted load always waits for every older address, which hides the predicted wait. Ops of other sets, and loads that are not predicted, run as without the predictor and may be flushed.
+
+Training
+~~~~~~~~
+
+Every store-load flush request, which is every count of FLUSH_STORE_LOAD, trains the table with the load and the store it names. The table entries of both PCs are written valid with one set ID:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sets at allocation
+     - ID written to both entries
+   * - neither the load nor the store had a set
+     - the store's table index, truncated or zero-extended to 8 bits
+   * - one of them had a set
+     - that set
+   * - both had a set
+     - the lower of the two IDs
+
+The sets are those that the two ops took at their own allocation, not the table's current entries. A training is dropped when it follows three others in consecutive cycles, because the table takes one entry write a cycle. Training goes on while CTRL.MDP_DISABLE is 1.
+
+Clear
+~~~~~
+
+Every valid bit of the table is cleared at the end of the first cycle in which the number of cycles since reset, or since the previous clear, reaches MDP_CLEAR. The first cycle after reset counts as one, so with the reset value the clears come at the end of cycles 0x10_0000, 0x20_0000 and so on. MDP_CLEAR at 0 turns the clear off. A lookup in the cycle of a clear sees the table before it, and the entry writes of a training whose flush request was output in the cycle of the clear or in the four cycles before it can survive it.
+
+With ``MDP_EN`` at 0 no load is predicted, PRED_WAIT stays 0, and CTRL.MDP_DISABLE and MDP_CLEAR are kept but have no effect.
+
 Requests that meet
 ------------------
 
@@ -665,12 +712,12 @@ Register map
      - CTRL
      - read/write
      - 0
-     - bit 0 CONSERVATIVE (1: a load waits until every older store address is known, 0: a load ignores older stores without an address and may be flushed later), bit 1 MDP_DISABLE (1: the predictor predicts nothing), bit 2 COALESCE_DISABLE (1: no merging in the store buffer)
+     - bit 0 CONSERVATIVE (1: a load waits until every older store address is known, 0: a load ignores older stores without an address and may be flushed later), bit 1 MDP_DISABLE (1: loads allocated while it is set are not predicted), bit 2 COALESCE_DISABLE (1: no merging in the store buffer)
    * - 0x04
      - MDP_CLEAR
      - read/write
      - 0x0010_0000
-     - cycles between two clears of the predictor's store-set table
+     - cycles between two clears of the predictor's table, 0 for none
    * - 0x08
      - BUILD
      - read only
@@ -730,6 +777,6 @@ Register map
      - PRED_WAIT
      - read/write
      - 0
-     - loads that waited for a predicted store
+     - replays waiting for the address of a predicted store
 
-Counters are 32 bits and wrap. An event in cycle N (up to two of one kind) is added at the end of cycle N+1, so a read transferred in N+2 or later sees it. A write loads the written value, and the events added in the same cycle are lost. A control bit change applies to loads that enter S1 after the write. A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.
+Counters are 32 bits and wrap. An event in cycle N (up to two of one kind) is added at the end of cycle N+1, so a read transferred in N+2 or later sees it. A write loads the written value, and the events added in the same cycle are lost. A control bit change applies to loads that enter S1 after the write, except MDP_DISABLE, which applies to loads allocated after the write. A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.
