@@ -4,6 +4,8 @@ BUILD := build
 JOBS := $(shell nproc)
 TOP := chl_lsq
 RTL_LIST := rtl/chl_lsq.f
+RAM_MACROS := fakeregfile_128x64
+RAM_MODELS := $(addprefix dv/ram/,$(addsuffix .v,$(RAM_MACROS)))
 
 VERILATOR := verilator
 SLANG := slang
@@ -42,8 +44,8 @@ lint: $(addprefix lint-,$(LINT_BUILDS)) format
 $(addprefix lint-,$(LINT_BUILDS)): lint-%:
 	@echo "lint $*"
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)/lint/$* \
-	  rtl/lint/verilator.vlt -F $(RTL_LIST) $(addprefix -G,$(PARAMS_$*))
-	$(SLANG) --quiet -Wextra -Werror --top $(TOP) -F $(RTL_LIST) -F rtl/lint/slang.f \
+	  rtl/lint/verilator.vlt -F $(RTL_LIST) $(RAM_MODELS) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) --quiet -Wextra -Werror --top $(TOP) -F $(RTL_LIST) $(RAM_MODELS) -F rtl/lint/slang.f \
 	  $(addprefix -G ,$(PARAMS_$*))
 
 format:
@@ -55,7 +57,7 @@ test:
 	dv/run_tests.sh --jobs $(JOBS) --build $(BUILD)/test $(TEST_SUITES)
 
 elab:
-	$(call elab_check,$(TOP),$(RTL_LIST),$(BUILD)/elab)
+	$(call elab_check,$(TOP),$(RTL_LIST),$(BUILD)/elab,$(RAM_MODELS),$(RAM_MACROS))
 
 model:
 	dv/model/run.sh

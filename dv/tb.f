@@ -1,4 +1,5 @@
 -F ../rtl/chl_lsq.f
+ram/fakeregfile_128x64.v
 +incdir+../rtl/include
 +incdir+tb
 tb/tb_pkg.sv
@@ -9,6 +10,7 @@ checkers/chl_ldpipe_chk.sv
 checkers/chl_lq_chk.sv
 checkers/chl_replay_chk.sv
 checkers/chl_sb_chk.sv
+checkers/chl_mdp_chk.sv
 tb/tb_rob.sv
 tb/tb_agu.sv
 tb/tb_l1d.sv

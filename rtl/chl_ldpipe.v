@@ -84,7 +84,9 @@ module chl_ldpipe (
     reg_conservative,
     lp_ev_forward,
     lp_ev_replay,
-    lp_ev_wait
+    lp_ev_wait,
+    mdp_s2_wait,
+    mdp_s2_sq
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -197,6 +199,10 @@ module chl_ldpipe (
   output lp_ev_forward;
   output lp_ev_replay;
   output [WAIT_W-1:0] lp_ev_wait;
+
+  // predicted wait
+  input mdp_s2_wait;
+  input [SQ_IDX_W-1:0] mdp_s2_sq;
 
   `include "chl_age.vh"
 
@@ -506,6 +512,9 @@ module chl_ldpipe (
       lp_s2_exc = 1'b1;
     end else if (lp_s2_unknown && lp_s2_conservative) begin
       lp_s2_wait = WAIT_ADDR;
+    end else if (mdp_s2_wait) begin
+      lp_s2_wait = WAIT_PRED;
+      lp_s2_wait_arg[SQ_IDX_W-1:0] = mdp_s2_sq;
     end else if (lp_s2_sq_hit) begin
       lp_s2_wait_arg = lp_s2_sq_arg;
       if (!lp_s2_sq_store || !lp_s2_sq_covers) begin

@@ -7,5 +7,7 @@ chl_ldpipe.v
 chl_lq.v
 chl_replay.v
 chl_sb.v
+chl_ram_1r1w.v
+chl_mdp.v
 chl_regs.v
 chl_lsq.v

@@ -513,6 +513,20 @@ module chl_lsq (
   wire reg_coalesce_disable;
   wire [REG_DATA_W-1:0] reg_mdp_clear_interval;
 
+  // predictor
+  wire rp_train_valid;
+  wire [LQ_IDX_W-1:0] rp_train_lq_idx;
+  wire [SQ_IDX_W-1:0] rp_train_sq_idx;
+  wire mdp_lp0_s2_wait;
+  wire [SQ_IDX_W-1:0] mdp_lp0_s2_sq;
+  wire mdp_lp1_s2_wait;
+  wire [SQ_IDX_W-1:0] mdp_lp1_s2_sq;
+
+  // no violation pick drives the training yet, so the predictor table stays empty
+  assign rp_train_valid  = 1'b0;
+  assign rp_train_lq_idx = {LQ_IDX_W{1'b0}};
+  assign rp_train_sq_idx = {SQ_IDX_W{1'b0}};
+
   chl_alloc #(
       .LQ_ENTRIES (LQ_ENTRIES),
       .SQ_ENTRIES (SQ_ENTRIES),
@@ -782,7 +796,9 @@ module chl_lsq (
       .reg_conservative(reg_conservative),
       .lp_ev_forward   (lp0_ev_forward),
       .lp_ev_replay    (lp0_ev_replay),
-      .lp_ev_wait      (lp0_ev_wait)
+      .lp_ev_wait      (lp0_ev_wait),
+      .mdp_s2_wait     (mdp_lp0_s2_wait),
+      .mdp_s2_sq       (mdp_lp0_s2_sq)
   );
 
   chl_ldpipe #(
@@ -876,7 +892,9 @@ module chl_lsq (
       .reg_conservative(reg_conservative),
       .lp_ev_forward   (lp1_ev_forward),
       .lp_ev_replay    (lp1_ev_replay),
-      .lp_ev_wait      (lp1_ev_wait)
+      .lp_ev_wait      (lp1_ev_wait),
+      .mdp_s2_wait     (mdp_lp1_s2_wait),
+      .mdp_s2_sq       (mdp_lp1_s2_sq)
   );
 
   chl_lq #(
@@ -1122,6 +1140,57 @@ module chl_lsq (
       .sb_empty            (sb_empty),
       .sb_ev_stores        (sb_ev_stores)
   );
+
+  generate
+    if (MDP_EN != 0) begin : g_mdp
+      chl_mdp #(
+          .LQ_ENTRIES (LQ_ENTRIES),
+          .SQ_ENTRIES (SQ_ENTRIES),
+          .SB_ENTRIES (SB_ENTRIES),
+          .MDP_ENTRIES(MDP_ENTRIES)
+      ) u_mdp (
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .alloc_lq_we0          (alloc_lq_we0),
+          .alloc_lq_idx0         (alloc_lq_idx0),
+          .alloc_lq_pcidx0       (alloc_lq_pcidx0),
+          .alloc_lq_we1          (alloc_lq_we1),
+          .alloc_lq_idx1         (alloc_lq_idx1),
+          .alloc_lq_pcidx1       (alloc_lq_pcidx1),
+          .alloc_sq_we0          (alloc_sq_we0),
+          .alloc_sq_idx0         (alloc_sq_idx0),
+          .alloc_sq_op0          (alloc_sq_op0),
+          .alloc_sq_pcidx0       (alloc_sq_pcidx0),
+          .alloc_sq_we1          (alloc_sq_we1),
+          .alloc_sq_idx1         (alloc_sq_idx1),
+          .alloc_sq_op1          (alloc_sq_op1),
+          .alloc_sq_pcidx1       (alloc_sq_pcidx1),
+          .lp0_s1_valid          (lp0_s1_valid),
+          .lp0_s1_idx            (lp0_s1_idx),
+          .lp0_s1_mask           (lp0_s1_mask),
+          .lp0_s1_mask_lo        (lp0_s1_mask_lo),
+          .lp1_s1_valid          (lp1_s1_valid),
+          .lp1_s1_idx            (lp1_s1_idx),
+          .lp1_s1_mask           (lp1_s1_mask),
+          .lp1_s1_mask_lo        (lp1_s1_mask_lo),
+          .sq_addr_ready         (sq_addr_ready),
+          .rp_train_valid        (rp_train_valid),
+          .rp_train_lq_idx       (rp_train_lq_idx),
+          .rp_train_sq_idx       (rp_train_sq_idx),
+          .reg_mdp_disable       (reg_mdp_disable),
+          .reg_mdp_clear_interval(reg_mdp_clear_interval),
+          .mdp_lp0_s2_wait       (mdp_lp0_s2_wait),
+          .mdp_lp0_s2_sq         (mdp_lp0_s2_sq),
+          .mdp_lp1_s2_wait       (mdp_lp1_s2_wait),
+          .mdp_lp1_s2_sq         (mdp_lp1_s2_sq)
+      );
+    end else begin : g_no_mdp
+      assign mdp_lp0_s2_wait = 1'b0;
+      assign mdp_lp0_s2_sq   = {SQ_IDX_W{1'b0}};
+      assign mdp_lp1_s2_wait = 1'b0;
+      assign mdp_lp1_s2_sq   = {SQ_IDX_W{1'b0}};
+    end
+  endgenerate
 
   chl_regs #(
       .LQ_ENTRIES (LQ_ENTRIES),

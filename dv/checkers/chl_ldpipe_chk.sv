@@ -88,7 +88,8 @@ module chl_ldpipe_chk (
     lp_s1_rob,
     lp_s2_valid,
     lp_s2_rob,
-    lp_s3_rob
+    lp_s3_rob,
+    mdp_s2_wait
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -188,6 +189,7 @@ module chl_ldpipe_chk (
   input lp_s2_valid;
   input [ROB_POS_W-1:0] lp_s2_rob;
   input [ROB_POS_W-1:0] lp_s3_rob;
+  input mdp_s2_wait;
 
   localparam [LINE_OFF_W-1:0] LINE_LAST = {LINE_OFF_W{1'b1}};
 
@@ -302,6 +304,8 @@ module chl_ldpipe_chk (
   reg [LINE_OFF_W-1:0] s3_req_offset;
   reg [SIZE_W-1:0] s3_size;
   reg s3_signed;
+  reg s3_pred;
+  reg held_pred;
 
   // a pass goes to the l1d when nothing stops it in s2
   wire s1_unknown_waits = sq_s1_unknown && s1_conservative;
@@ -337,8 +341,10 @@ module chl_ldpipe_chk (
     s2_signed <= s1_signed;
     s3_conservative <= s2_conservative;
     s3_unknown <= s2_unknown;
-    s3_cache <= s2_cache;
-    s3_refused <= s2_refused;
+    s3_cache <= s2_cache && !mdp_s2_wait;
+    s3_refused <= s2_refused && !mdp_s2_wait;
+    s3_pred <= mdp_s2_wait;
+    held_pred <= s3_pred;
     s3_start <= s2_start;
     s3_req_offset <= s2_req_offset;
     s3_size <= s2_size;
@@ -641,8 +647,14 @@ module chl_ldpipe_chk (
 
   a_replay_wait_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lp_ev_replay |-> lp_ev_wait == lp_s3_wait && lp_s3_wait != WAIT_PRED)
+                   lp_ev_replay |-> lp_ev_wait == lp_s3_wait)
   else $error("ldpipe: replay event with a wrong wait kind");
+
+  a_pred_wait_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lp_s3_valid && !lp_s3_done && lp_s3_wait == WAIT_PRED |->
+                   s3_pred || (s3_half && held_pred))
+  else $error("ldpipe: predicted wait without a prediction in S2");
 
   a_first_then_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -811,5 +823,6 @@ bind chl_ldpipe chl_ldpipe_chk #(
     .lp_s1_rob(lp_s1_rob),
     .lp_s2_valid(lp_s2_valid),
     .lp_s2_rob(lp_s2_rob),
-    .lp_s3_rob(lp_s3_rob)
+    .lp_s3_rob(lp_s3_rob),
+    .mdp_s2_wait(mdp_s2_wait)
 );
