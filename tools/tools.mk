@@ -8,6 +8,7 @@ SIM_ERROR := ^ERROR:
 export SIM_NAME SIM SIM_SEED SIM_RANDOM_STATE SIM_ERROR
 
 # elaboration check
+# Arguments: top, file list, folder, macro models, macro names; the macros stay black boxes.
 # The run record tells how the run ended, so a crash or a refused option cannot read as a pass.
 ELAB := gatesyn
 ELAB_RULES := --rules chip --no-latches
@@ -15,7 +16,8 @@ ELAB_RULES := --rules chip --no-latches
 define elab_check
 mkdir -p $(3)
 rm -f $(3)/record.json
-$(ELAB) --run-record $(3)/record.json lint --top $(1) $(ELAB_RULES) -F $(2) > $(3)/elab.log 2>&1 || true
+$(ELAB) --run-record $(3)/record.json lint --top $(1) $(ELAB_RULES) $(addprefix --blackbox ,$(5)) \
+  -F $(2) $(4) > $(3)/elab.log 2>&1 || true
 cat $(3)/elab.log
 grep -q '"end": "pass"' $(3)/record.json
 grep -q '"errors": 0,' $(3)/record.json
