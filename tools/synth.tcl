@@ -6,7 +6,16 @@ foreach group {SEQ INVBUF SIMPLE AO OA} {
   read_liberty [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
 }
 set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-read_lef $platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+
+# RAM macros stay black boxes, read after the cells, which set the units
+set macro_lefs {}
+if {[info exists ::env(SYNTH_MACROS)]} {
+  foreach macro $::env(SYNTH_MACROS) {
+    read_liberty $platform/lib/NLDM/$macro.lib
+    lappend macro_lefs $platform/lef/$macro.lef
+  }
+}
+read_lef $platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef {*}$macro_lefs
 
 # sources from the file list
 set list_dir [file dirname $file_list]
@@ -57,3 +66,4 @@ report_checks -from [get_cells u_lq.*] -to [get_cells u_replay.rp_lp*_s0_*] \
 report_checks -to [get_cells u_lq.g_entry*.state*] > $out_dir/path_lq_state.txt
 report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
   > $out_dir/path_rollback.txt
+report_checks -from [get_cells *u_mdp.*] > $out_dir/path_mdp.txt
