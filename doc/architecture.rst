@@ -37,6 +37,14 @@ Units
      - ``chl_sb``
      - 16 doubleword entries of address, data and byte mask
      - retires up to two SQ ops a cycle into the buffer and drains it in order through two L1D store lanes
+   * - Memory dependence predictor
+     - ``chl_mdp``
+     - store-set table of ``MDP_ENTRIES`` entries in four replicas, their valid bits, a four-entry write buffer, the set and PC index of every LQ and SQ entry, the clear counter
+     - lookup at allocation, the predicted-wait check of both load pipes, training, periodic clear
+   * - RAM wrapper
+     - ``chl_ram_1r1w``
+     - one read and one write port
+     - maps an array over 4,096 bits to the register-file macro and builds smaller ones from flops
    * - Registers
      - ``chl_regs``
      - control and counters
@@ -132,6 +140,38 @@ Line-crossing accesses
 ----------------------
 
 A load that crosses a line runs two passes on its own pipe in consecutive cycles, the first half in S0 in cycle N and the second in N+1, and writes back in N+5. The second line is the next line of the page, or line 0 of the page ``ppn2`` when the access crosses a page. The address port of that pipe is not ready in N+1. A reissue picked for the same S0 cycle is refused (bounced) and returns to the LQ as ready, because the picker cannot see the port's transfer in time. Each pass searches with its own half, and the halves merge in S3 of the second pass. When either half must wait, the whole load waits and both passes run again. A line-crossing store keeps one SQ entry with both halves and a split flag. The search matches either half, a load never forwards from it, and the store buffer receives one entry for each doubleword.
+
+Predictor
+---------
+
+``chl_mdp`` follows store sets, as in "LSQ memory disambiguation" (reference article), section on predictor-guided speculation. The store-set table (SSIT) maps the PC index from the allocation unit to an 8-bit set ID. Four lookups a cycle (two loads and two SQ ops) each have their own replica of the table behind ``chl_ram_1r1w``, and every replica receives the same writes. The valid bits are kept in flops beside the replicas, so the periodic clear takes one cycle.
+
+.. list-table:: Lookup
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - D
+     - the PC indices of the allocated slots address the replicas and the valid bits, and are compared with the write buffer
+   * - D+1
+     - the read data, or the youngest buffered write of the same index, gives each slot its set. The set, its valid bit and the PC index are written into the LQ or SQ entry at the end of the cycle
+
+The load keeps a predicted bit, which is the valid bit of its lookup unless CTRL.MDP_DISABLE was set in cycle D. Only stores, SC and AMOs keep a valid set. The earliest S1 of a load is in D+2, so the answer is always there when the pipe reads it.
+
+The last-fetched-store table of the reference design is replaced by these per-entry sets. In S1 the predictor reads the load's set through its LQ index and compares it with the set of every SQ entry. A store holds the load when it has the same set, its bit is set in the mask that the load carries down the pipe, and its address is not ready. These are the stores that the search in the same cycle treats as unknown, so an address that the search misses always holds a predicted load of its set. The hold vector and its part below the load's own SQ position are registered, and S2 picks the youngest holding store with the same two leading-one detectors as the youngest-older select. The load pipe gives the predicted wait priority over the search result, after the fault and the conservative wait.
+
+A stale mask bit in the pipe names a store that has committed after the S0 read. Such a store has its address, and its SQ entry is not allocated again before the load leaves S2, so it never holds the load. The wait condition in the replay unit uses the LQ entry's link bit, which is the current mask bit of the waited store, so a store that commits or whose index is reused releases the load.
+
+Training takes the LQ and SQ indices of the violation that the replay unit picks, one cycle after the pick, and reads the PC indices and sets that the two entries were given at allocation. Both PC indices are then written with one set. The replicas have one write port, so the two writes go through a four-entry write buffer that drains one entry a cycle. A training needs two free places after the drain of its cycle and is dropped otherwise. The lookup compares its index with every buffered write, youngest first, which covers both the writes not yet drained and the one drained in the lookup cycle, whose read of the same row is not defined by the macro.
+
+The clear counter counts cycles up to MDP_CLEAR and then clears every valid bit. A drain in the cycle of the clear sets its bit again, so a training that is still in the buffer survives the clear.
+
+With ``MDP_EN`` at 0 the top leaves ``chl_mdp`` out and ties the predicted wait of both pipes to 0.
+
+RAM wrapper
+-----------
+
+``chl_ram_1r1w`` has one read port, whose data is valid in the cycle after the address, and one write port. An array of 4,096 bits or less is built from flops. A larger one is mapped to the 128-by-64 register-file macro of the ASAP7 platform, with as many entries packed into a 64-bit row as fit, each written through its own slice of the bit mask. The full-size table (1,024 entries of 8 bits) fills one macro, and the reduced build (64 entries) uses flops. Shapes that do not fill one macro exactly stop the elaboration. The simulation model of the macro is in ``dv/ram`` and returns unknown data for bits written in the cycle of a read of the same row. Synthesis treats the macro as a black box with its Liberty timing.
 
 Commit and store buffer
 -----------------------
