@@ -168,6 +168,8 @@ The clear counter counts cycles up to MDP_CLEAR and then clears every valid bit.
 
 With ``MDP_EN`` at 0 the top leaves ``chl_mdp`` out and ties the predicted wait of both pipes to 0.
 
+While the training input is tied to 0, synthesis of the whole unit removes the predictor, whose table can never become valid. ``make synth TOP=chl_mdp SYNTH_SDC=syn/chl_lsq.sdc SYNTH_DIR=build/synth_mdp SYNTH_PATHS="worst internal"`` synthesizes it alone at full size, with its ports timed like those of the top: 21,844 cells with an area of 4,458 um2, of which the four macros take 1,101, and a worst setup slack of +367 ps, from the S2 hold register through the youngest-store select to the wait index.
+
 RAM wrapper
 -----------
 
