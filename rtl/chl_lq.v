@@ -112,7 +112,13 @@ module chl_lq (
     lq_sl_cand,
     lq_ll_cand0,
     lq_ll_cand1,
-    lq_rob
+    lq_rob,
+    rp_lp0_pick_oh,
+    rp_lp1_pick_oh,
+    lq_sl_late,
+    at_acq_valid,
+    at_acq_rob,
+    lq_acq_cand
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -254,6 +260,18 @@ module chl_lq (
   output [LQ_ENTRIES-1:0] lq_ll_cand1;
   output [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
 
+  // one-hot picks
+  input [LQ_ENTRIES-1:0] rp_lp0_pick_oh;
+  input [LQ_ENTRIES-1:0] rp_lp1_pick_oh;
+
+  // candidates held to a3
+  output [LQ_ENTRIES-1:0] lq_sl_late;
+
+  // acquire check
+  input at_acq_valid;
+  input [ROB_POS_W-1:0] at_acq_rob;
+  output [LQ_ENTRIES-1:0] lq_acq_cand;
+
   `include "chl_age.vh"
 
   // entry states
@@ -321,6 +339,12 @@ module chl_lq (
   reg [LQ_ENTRIES-1:0] lq_late_a2;
   reg [LQ_ENTRIES-1:0] lq_late_a3;
   reg [ROB_POS_W-1:0] lq_store_rob_a2;
+  reg [ROB_POS_W-1:0] lq_store_rob_a3;
+  wire [LQ_ENTRIES-1:0] lq_live;
+
+  // acquire op of the previous cycle
+  reg lq_acq_seen;
+  reg [ROB_POS_W-1:0] lq_acq_rob;
 
   // coherence transfer of the previous cycle
   reg lq_coh_seen;
@@ -383,8 +407,7 @@ module chl_lq (
       wire s2_1 = live & lp1_s2_wr & (lp1_s2_idx == ENTRY);
       wire s3_0 = live & lp0_s3_valid & (lp0_s3_idx == ENTRY);
       wire s3_1 = live & lp1_s3_valid & (lp1_s3_idx == ENTRY);
-      wire pick = live & ((rp_lp0_pick & (rp_lp0_pick_idx == ENTRY)) |
-                          (rp_lp1_pick & (rp_lp1_pick_idx == ENTRY)));
+      wire pick = live & (rp_lp0_pick_oh[e] | rp_lp1_pick_oh[e]);
       wire bounce = live & ((lp0_s0_bounce & lq_pick0_s0 & (lq_pick0_idx_s0 == ENTRY)) |
                             (lp1_s0_bounce & lq_pick1_s0 & (lq_pick1_idx_s0 == ENTRY)));
       wire wait_0 = s3_0 & ~lp0_s3_done;
@@ -406,13 +429,14 @@ module chl_lq (
       wire overlap_a1 = first_first | first_second | second_first | second_second;
       wire hit_a1 = sq_a1_valid & valid & searched & |(mask & lq_store_oh_a1) & overlap_a1;
 
-      // a2 filter, where a load that s3 sends back to wait in this cycle counts as waiting,
-      // because its reissue searches the store queue again. A flush in this cycle is left to the
-      // replay, which drops the oldest candidate when it is killed, to keep fl_rob off this path
-      wire forward_younger = fwd_valid & ~fwd_sb & ~rob_older(fwd_rob, lq_store_rob_a2);
-      wire to_wait_0 = lp0_s3_valid & (lp0_s3_idx == ENTRY) & ~lp0_s3_done;
-      wire to_wait_1 = lp1_s3_valid & (lp1_s3_idx == ENTRY) & ~lp1_s3_done;
-      wire settled = valid & ~waiting & ~to_wait_0 & ~to_wait_1;
+      // a2 and a3 filters from registered state only. A load that s3 sends to a wait in the same
+      // cycle stays a candidate, because the l1d response comes too late in the cycle for the pick.
+      // A flush in this cycle is left to the replay, which drops the oldest candidate when it is killed
+      wire forward_younger_a2 = fwd_valid & ~fwd_sb & ~rob_older(fwd_rob, lq_store_rob_a2);
+      wire forward_younger_a3 = fwd_valid & ~fwd_sb & ~rob_older(fwd_rob, lq_store_rob_a3);
+      wire settled = valid & ~waiting;
+      wire candidate_a2 = lq_hit_a2[e] & ~forward_younger_a2;
+      wire candidate_a3 = lq_late_a3[e] & ~forward_younger_a3;
 
       // coherence mark and load-load check
       wire coh_hit = lq_coh_seen & searched & ((line == lq_coh_line) | (split & (line2 == lq_coh_line)));
@@ -548,19 +572,22 @@ module chl_lq (
 
       // flush and wait outputs
       assign lq_kill[e] = kill;
+      assign lq_live[e] = live;
       assign lq_waiting[e] = waiting;
       assign lq_wait_kind[e*WAIT_W+:WAIT_W] = wait_kind;
       assign lq_wait_arg[e*WAIT_ARG_W+:WAIT_ARG_W] = wait_arg;
       assign lq_link_mask[e] = link;
       assign lq_older_addr_known[e] = ~|(mask & ~sq_addr_ready);
 
-      // the outcome of a line-crossing load whose first pass was in s1 in the a0 cycle comes one
-      // cycle after a2, so its candidate is held to a3, where a replay still cancels it
+      // a line-crossing load whose first pass was in s1 in the a0 cycle records its forward source
+      // one cycle after a2, so its candidate is held to a3
       assign lq_hit_a1[e] = hit_a1 & ~split_recent;
       assign lq_late_a1[e] = hit_a1 & split_recent;
 
       // ordering candidates
-      assign lq_sl_cand[e] = settled & ((lq_hit_a2[e] & ~forward_younger) | lq_late_a3[e]);
+      assign lq_sl_cand[e] = settled & (candidate_a2 | candidate_a3);
+      assign lq_sl_late[e] = settled & candidate_a3 & ~candidate_a2;
+      assign lq_acq_cand[e] = lq_acq_seen & marked & rob_older(lq_acq_rob, rob);
       assign lq_ll_next0[e] = ordered & lp0_s2_wr & same_line0 & rob_older(lq_lp0_s2_rob, rob);
       assign lq_ll_next1[e] = ordered & lp1_s2_wr & same_line1 & rob_older(lq_lp1_s2_rob, rob);
     end
@@ -637,6 +664,8 @@ module chl_lq (
     lq_lp0_s2_rob   <= lq_lp0_s1_rob;
     lq_lp1_s2_rob   <= lq_lp1_s1_rob;
     lq_store_rob_a2 <= sq_a1_rob;
+    lq_store_rob_a3 <= lq_store_rob_a2;
+    lq_acq_rob      <= at_acq_rob;
     lq_coh_line     <= coh_line;
   end
 
@@ -649,6 +678,7 @@ module chl_lq (
       lq_ll_cand0 <= {LQ_ENTRIES{1'b0}};
       lq_ll_cand1 <= {LQ_ENTRIES{1'b0}};
       lq_coh_seen <= 1'b0;
+      lq_acq_seen <= 1'b0;
       lq_pick0_s0 <= 1'b0;
       lq_pick0_idx_s0 <= {LQ_IDX_W{1'b0}};
       lq_pick1_s0 <= 1'b0;
@@ -656,10 +686,12 @@ module chl_lq (
     end else begin
       lq_hit_a2 <= lq_hit_a1;
       lq_late_a2 <= lq_late_a1;
-      lq_late_a3 <= lq_late_a2;
+      // an entry freed before a3 can be allocated again by then
+      lq_late_a3 <= lq_late_a2 & lq_live;
       lq_ll_cand0 <= lq_ll_next0;
       lq_ll_cand1 <= lq_ll_next1;
       lq_coh_seen <= coh_valid & coh_ready;
+      lq_acq_seen <= at_acq_valid;
       lq_pick0_s0 <= rp_lp0_pick;
       lq_pick0_idx_s0 <= rp_lp0_pick_idx;
       lq_pick1_s0 <= rp_lp1_pick;

@@ -506,6 +506,22 @@ module chl_lsq (
   wire [LQ_ENTRIES-1:0] lq_ll_cand0;
   wire [LQ_ENTRIES-1:0] lq_ll_cand1;
   wire [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
+  wire [LQ_ENTRIES-1:0] rp_lp0_pick_oh;
+  wire [LQ_ENTRIES-1:0] rp_lp1_pick_oh;
+  wire [LQ_ENTRIES-1:0] lq_sl_late;
+  wire [LQ_ENTRIES-1:0] lq_acq_cand;
+
+  // acquire check
+  wire at_acq_valid;
+  wire [ROB_POS_W-1:0] at_acq_rob;
+
+  assign at_acq_valid = 1'b0;
+  assign at_acq_rob   = {ROB_POS_W{1'b0}};
+
+  // predictor training
+  wire rp_train_valid;
+  wire [LQ_IDX_W-1:0] rp_train_lq_idx;
+  wire [SQ_IDX_W-1:0] rp_train_sq_idx;
 
   // control
   wire reg_conservative;
@@ -998,7 +1014,13 @@ module chl_lsq (
       .lq_sl_cand         (lq_sl_cand),
       .lq_ll_cand0        (lq_ll_cand0),
       .lq_ll_cand1        (lq_ll_cand1),
-      .lq_rob             (lq_rob)
+      .lq_rob             (lq_rob),
+      .rp_lp0_pick_oh     (rp_lp0_pick_oh),
+      .rp_lp1_pick_oh     (rp_lp1_pick_oh),
+      .lq_sl_late         (lq_sl_late),
+      .at_acq_valid       (at_acq_valid),
+      .at_acq_rob         (at_acq_rob),
+      .lq_acq_cand        (lq_acq_cand)
   );
 
   chl_replay #(
@@ -1040,7 +1062,16 @@ module chl_lsq (
       .fr_rob                (fr_rob),
       .fr_cause              (fr_cause),
       .rp_ev_flush_store_load(rp_ev_flush_store_load),
-      .rp_ev_flush_order     (rp_ev_flush_order)
+      .rp_ev_flush_order     (rp_ev_flush_order),
+      .rp_lp0_pick_oh        (rp_lp0_pick_oh),
+      .rp_lp1_pick_oh        (rp_lp1_pick_oh),
+      .lq_kill               (lq_kill),
+      .lq_sl_late            (lq_sl_late),
+      .lq_acq_cand           (lq_acq_cand),
+      .sq_a1_idx             (sq_a1_idx),
+      .rp_train_valid        (rp_train_valid),
+      .rp_train_lq_idx       (rp_train_lq_idx),
+      .rp_train_sq_idx       (rp_train_sq_idx)
   );
 
   chl_sb #(

@@ -32,7 +32,16 @@ module chl_replay (
     fr_rob,
     fr_cause,
     rp_ev_flush_store_load,
-    rp_ev_flush_order
+    rp_ev_flush_order,
+    rp_lp0_pick_oh,
+    rp_lp1_pick_oh,
+    lq_kill,
+    lq_sl_late,
+    lq_acq_cand,
+    sq_a1_idx,
+    rp_train_valid,
+    rp_train_lq_idx,
+    rp_train_sq_idx
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -86,6 +95,21 @@ module chl_replay (
   output rp_ev_flush_store_load;
   output rp_ev_flush_order;
 
+  // one-hot picks for the lq state
+  output [LQ_ENTRIES-1:0] rp_lp0_pick_oh;
+  output [LQ_ENTRIES-1:0] rp_lp1_pick_oh;
+
+  // late and acquire candidates, kill vector
+  input [LQ_ENTRIES-1:0] lq_kill;
+  input [LQ_ENTRIES-1:0] lq_sl_late;
+  input [LQ_ENTRIES-1:0] lq_acq_cand;
+
+  // predictor training
+  input [SQ_IDX_W-1:0] sq_a1_idx;
+  output rp_train_valid;
+  output [LQ_IDX_W-1:0] rp_train_lq_idx;
+  output [SQ_IDX_W-1:0] rp_train_sq_idx;
+
   `include "chl_age.vh"
 
   reg rp_lp0_s0_valid;
@@ -97,6 +121,9 @@ module chl_replay (
   reg [FLUSH_CAUSE_W-1:0] fr_cause;
   reg rp_ev_flush_store_load;
   reg rp_ev_flush_order;
+  reg rp_train_valid;
+  reg [LQ_IDX_W-1:0] rp_train_lq_idx;
+  reg [SQ_IDX_W-1:0] rp_train_sq_idx;
 
   // readiness per entry
   wire [LQ_ENTRIES-1:0] rp_ready;
@@ -153,8 +180,6 @@ module chl_replay (
 
   // two oldest ready loads from the lq head
   wire [LQ_ENTRIES-1:0] rp_request = rp_ready & {LQ_ENTRIES{~fl_valid}};
-  wire [LQ_ENTRIES-1:0] unused_first_oh;
-  wire [LQ_ENTRIES-1:0] unused_second_oh;
   wire unused_head_wrap = alloc_lq_head[LQ_IDX_W];
 
   chl_pick_oldest #(
@@ -164,10 +189,10 @@ module chl_replay (
       .req         (rp_request),
       .head        (alloc_lq_head[LQ_IDX_W-1:0]),
       .first_valid (rp_lp0_pick),
-      .first_oh    (unused_first_oh),
+      .first_oh    (rp_lp0_pick_oh),
       .first_idx   (rp_lp0_pick_idx),
       .second_valid(rp_lp1_pick),
-      .second_oh   (unused_second_oh),
+      .second_oh   (rp_lp1_pick_oh),
       .second_idx  (rp_lp1_pick_idx)
   );
 
@@ -187,10 +212,11 @@ module chl_replay (
   end
 
   // oldest ordering violation
-  wire [LQ_ENTRIES-1:0] rp_order_req = lq_sl_cand | lq_ll_cand0 | lq_ll_cand1;
-  wire rp_order_valid;
+  wire [LQ_ENTRIES-1:0] rp_ll_cand = lq_ll_cand0 | lq_ll_cand1;
+  wire [LQ_ENTRIES-1:0] rp_order_req = lq_sl_cand | rp_ll_cand | lq_acq_cand;
+  wire unused_order_valid;
   wire [LQ_ENTRIES-1:0] rp_order_oh;
-  wire [LQ_IDX_W-1:0] unused_order_idx;
+  wire [LQ_IDX_W-1:0] rp_order_idx;
   wire unused_order_second_valid;
   wire [LQ_ENTRIES-1:0] unused_order_second_oh;
   wire [LQ_IDX_W-1:0] unused_order_second_idx;
@@ -202,9 +228,9 @@ module chl_replay (
   ) u_order_pick (
       .req         (rp_order_req),
       .head        (alloc_lq_head[LQ_IDX_W-1:0]),
-      .first_valid (rp_order_valid),
+      .first_valid (unused_order_valid),
       .first_oh    (rp_order_oh),
-      .first_idx   (unused_order_idx),
+      .first_idx   (rp_order_idx),
       .second_valid(unused_order_second_valid),
       .second_oh   (unused_order_second_oh),
       .second_idx  (unused_order_second_idx)
@@ -219,14 +245,25 @@ module chl_replay (
     end
   end
 
-  wire rp_order_store = |(rp_order_oh & lq_sl_cand);
-  wire [FLUSH_CAUSE_W-1:0] rp_order_cause = rp_order_store ? FLUSH_STORE_LOAD : FLUSH_LOAD_LOAD;
-
-  // a flush in this cycle cancels a held request at or younger than its position and drops a
-  // candidate it kills. Only the oldest candidate is checked, because every younger one dies with it
+  // the age compares against the held request are made for every entry beside the pick, so that
+  // the picked position only feeds the fr_rob data and never a compare on the way to fr_valid
   wire rp_held = fr_valid & ~(fl_valid & ~rob_older(fr_rob, fl_rob));
-  wire rp_order_live = rp_order_valid & ~(fl_valid & ~rob_older(rp_order_rob, fl_rob));
-  wire rp_raise = rp_order_live & (~rp_held | rob_older(rp_order_rob, fr_rob));
+  wire [LQ_ENTRIES-1:0] rp_older_than_held;
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_held
+      assign rp_older_than_held[e] = rob_older(lq_rob[e*ROB_POS_W+:ROB_POS_W], fr_rob);
+    end
+  endgenerate
+
+  // a candidate killed by this cycle's flush is dropped, and every younger one dies with it
+  wire [LQ_ENTRIES-1:0] rp_takes_over = ~lq_kill & ({LQ_ENTRIES{~rp_held}} | rp_older_than_held);
+  wire rp_raise = |(rp_order_oh & rp_takes_over);
+  wire rp_order_store = |(rp_order_oh & lq_sl_cand);
+  wire rp_order_ll = |(rp_order_oh & rp_ll_cand);
+  wire rp_order_late = |(rp_order_oh & lq_sl_late);
+  wire [FLUSH_CAUSE_W-1:0] rp_order_cause = rp_order_store ? FLUSH_STORE_LOAD :
+      rp_order_ll ? FLUSH_LOAD_LOAD : FLUSH_ACQUIRE;
 
   // flush request
   always @(posedge clk or negedge rst_n) begin
@@ -244,6 +281,30 @@ module chl_replay (
       end
       rp_ev_flush_store_load <= rp_raise & rp_order_store;
       rp_ev_flush_order <= rp_raise & ~rp_order_store;
+    end
+  end
+
+  // store of the a2 and a3 candidates
+  reg [SQ_IDX_W-1:0] rp_store_idx_a2;
+  reg [SQ_IDX_W-1:0] rp_store_idx_a3;
+
+  always @(posedge clk) begin
+    rp_store_idx_a2 <= sq_a1_idx;
+    rp_store_idx_a3 <= rp_store_idx_a2;
+  end
+
+  // predictor training, with the flush request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_train_valid  <= 1'b0;
+      rp_train_lq_idx <= {LQ_IDX_W{1'b0}};
+      rp_train_sq_idx <= {SQ_IDX_W{1'b0}};
+    end else begin
+      rp_train_valid <= rp_raise & rp_order_store;
+      if (rp_raise & rp_order_store) begin
+        rp_train_lq_idx <= rp_order_idx;
+        rp_train_sq_idx <= rp_order_late ? rp_store_idx_a3 : rp_store_idx_a2;
+      end
     end
   end
 

@@ -131,7 +131,13 @@ module chl_lq_chk (
     lq_marked,
     alloc_sq_head,
     fr_valid,
-    fr_rob
+    fr_rob,
+    rp_lp0_pick_oh,
+    rp_lp1_pick_oh,
+    lq_sl_late,
+    at_acq_valid,
+    at_acq_rob,
+    lq_acq_cand
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -302,6 +308,14 @@ module chl_lq_chk (
   input fr_valid;
   input [ROB_POS_W-1:0] fr_rob;
 
+  // one-hot picks, late and acquire candidates
+  input [LQ_ENTRIES-1:0] rp_lp0_pick_oh;
+  input [LQ_ENTRIES-1:0] rp_lp1_pick_oh;
+  input [LQ_ENTRIES-1:0] lq_sl_late;
+  input at_acq_valid;
+  input [ROB_POS_W-1:0] at_acq_rob;
+  input [LQ_ENTRIES-1:0] lq_acq_cand;
+
   // sq indices in the circular range [from, upto)
   function automatic [SQ_ENTRIES-1:0] sq_range(input [SQ_PTR_W-1:0] from,
                                                input [SQ_PTR_W-1:0] upto);
@@ -442,10 +456,22 @@ module chl_lq_chk (
         coh_ready,
         lq_sl_cand,
         lq_ll_cand0,
-        lq_ll_cand1
+        lq_ll_cand1,
+        lq_sl_late,
+        lq_acq_cand
       }
   ))
   else $error("chl_lq: unknown value on a control output");
+
+  a_pick_oh0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_lp0_pick_oh == (rp_lp0_pick ? {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1} << rp_lp0_pick_idx : '0))
+  else $error("chl_lq: one-hot pick 0 disagrees with entry %0d", $sampled(rp_lp0_pick_idx));
+
+  a_pick_oh1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_lp1_pick_oh == (rp_lp1_pick ? {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1} << rp_lp1_pick_idx : '0))
+  else $error("chl_lq: one-hot pick 1 disagrees with entry %0d", $sampled(rp_lp1_pick_idx));
 
   a_coh_ready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> coh_ready)
@@ -493,6 +519,11 @@ module chl_lq_chk (
   logic coh_seen;
   logic [LINE_W-1:0] coh_seen_line;
   logic [ROB_POS_W-1:0] store_rob_a2;
+  logic [ROB_POS_W-1:0] store_rob_a3;
+  logic acq_seen;
+  logic [ROB_POS_W-1:0] acq_seen_rob;
+  logic [LQ_ENTRIES-1:0] forward_covers_a3;
+  logic [LQ_ENTRIES-1:0] kept;
   logic [LINE_OFF_W-1:0] store_first_hi;
   logic [ROB_POS_W-1:0] lp0_s2_rob;
   logic [ROB_POS_W-1:0] lp1_s2_rob;
@@ -502,11 +533,13 @@ module chl_lq_chk (
       pick0_seen <= 1'b0;
       pick1_seen <= 1'b0;
       coh_seen <= 1'b0;
+      acq_seen <= 1'b0;
       recent_split <= '0;
     end else begin
       pick0_seen <= rp_lp0_pick;
       pick1_seen <= rp_lp1_pick;
       coh_seen   <= coh_valid && coh_ready;
+      acq_seen   <= at_acq_valid;
       for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
         recent_split[entry] <= (record0[entry] && lp0_s1_split) || (record1[entry] && lp1_s1_split);
       end
@@ -518,6 +551,8 @@ module chl_lq_chk (
     pick1_seen_idx <= rp_lp1_pick_idx;
     coh_seen_line  <= coh_line;
     store_rob_a2   <= sq_a1_rob;
+    store_rob_a3   <= store_rob_a2;
+    acq_seen_rob   <= at_acq_rob;
   end
 
   assign store_first_hi = sq_a1_split ? '1 : sq_a1_end;
@@ -553,7 +588,8 @@ module chl_lq_chk (
       bounced[entry] = live && ((lp0_s0_bounce && pick0_seen && pick0_seen_idx == index) ||
                                 (lp1_s0_bounce && pick1_seen && pick1_seen_idx == index));
       leaves[entry] = wait0[entry] || wait1[entry] || bounced[entry];
-      settled[entry] = lq_valid[entry] && !lq_kill[entry] && !lq_waiting[entry] && !wait0[entry] && !wait1[entry];
+      settled[entry] = lq_valid[entry] && !lq_kill[entry] && !lq_waiting[entry];
+      kept[entry] = live;
 
       // halves of the entry
       line[entry] = lq_line[entry*LINE_W+:LINE_W];
@@ -577,6 +613,8 @@ module chl_lq_chk (
           !rob_older(fwd_rob[entry], sq_a1_rob);
       forward_covers_a2[entry] = lq_fwd_valid[entry] && !lq_fwd_sb[entry] &&
           !rob_older(fwd_rob[entry], store_rob_a2);
+      forward_covers_a3[entry] = lq_fwd_valid[entry] && !lq_fwd_sb[entry] &&
+          !rob_older(fwd_rob[entry], store_rob_a3);
       performed_a1[entry] = found_a1[entry] && state[entry] == LQ_DONE && !forward_covers_a1[entry] && !lq_kill[entry];
 
       // coherence marks and the load-load check
@@ -742,10 +780,42 @@ module chl_lq_chk (
       else $error("chl_lq: reverse search hit on entry %0d gives no candidate in a2", e);
 
       a_sl_found_late :
-      assert property (@(posedge clk) disable iff (!rst_n) settled[e] && $past(
+      assert property (@(posedge clk) disable iff (!rst_n)
+        settled[e] && !forward_covers_a3[e] && $past(
+          kept[e]
+      ) && $past(
           found_a1[e] && recent_split[e], 2
       ) |-> lq_sl_cand[e])
       else $error("chl_lq: reverse search hit on split entry %0d gives no candidate in a3", e);
+
+      // a load that s3 sends to a wait in a2 or a3 is still a candidate, so the filter sees
+      // registered state only
+      a_sl_exact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_sl_cand[e] == (lq_valid[e] && !lq_waiting[e] && ($past(
+          found_a1[e] && !recent_split[e]
+      ) && !forward_covers_a2[e] || $past(
+          found_a1[e] && recent_split[e], 2
+      ) && $past(
+          kept[e]
+      ) && !forward_covers_a3[e])))
+      else $error("chl_lq: store-load candidate %0d differs from the reverse search and filter", e);
+
+      a_sl_late :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_sl_late[e] == (lq_sl_cand[e] && !($past(
+          found_a1[e] && !recent_split[e]
+      ) && !forward_covers_a2[e])))
+      else $error("chl_lq: late flag of store-load candidate %0d is wrong", e);
+
+      // acquire check of the op seen in the previous cycle
+      a_acq_cand :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_acq_cand[e] == (acq_seen && lq_valid[e] && lq_searched[e] && lq_marked[e] &&
+          rob_older(
+          acq_seen_rob, rob[e]
+      )))
+      else $error("chl_lq: acquire candidate %0d is wrong", e);
 
       // a performed load hit in a1 is flushed from a3
       a_flush_a3 :
@@ -957,5 +1027,11 @@ bind chl_lq chl_lq_chk #(
     .lq_marked(lq_marked),
     .alloc_sq_head(chl_lsq.alloc_sq_head),
     .fr_valid(chl_lsq.fr_valid),
-    .fr_rob(chl_lsq.fr_rob)
+    .fr_rob(chl_lsq.fr_rob),
+    .rp_lp0_pick_oh(rp_lp0_pick_oh),
+    .rp_lp1_pick_oh(rp_lp1_pick_oh),
+    .lq_sl_late(lq_sl_late),
+    .at_acq_valid(at_acq_valid),
+    .at_acq_rob(at_acq_rob),
+    .lq_acq_cand(lq_acq_cand)
 );

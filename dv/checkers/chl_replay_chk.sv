@@ -32,7 +32,16 @@ module chl_replay_chk (
     fr_cause,
     rp_ev_flush_store_load,
     rp_ev_flush_order,
-    fl_rob
+    fl_rob,
+    rp_lp0_pick_oh,
+    rp_lp1_pick_oh,
+    lq_kill,
+    lq_sl_late,
+    lq_acq_cand,
+    sq_a1_idx,
+    rp_train_valid,
+    rp_train_lq_idx,
+    rp_train_sq_idx
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -88,6 +97,19 @@ module chl_replay_chk (
 
   // flush position
   input [ROB_POS_W-1:0] fl_rob;
+
+  // one-hot picks, kill vector, late and acquire candidates
+  input [LQ_ENTRIES-1:0] rp_lp0_pick_oh;
+  input [LQ_ENTRIES-1:0] rp_lp1_pick_oh;
+  input [LQ_ENTRIES-1:0] lq_kill;
+  input [LQ_ENTRIES-1:0] lq_sl_late;
+  input [LQ_ENTRIES-1:0] lq_acq_cand;
+
+  // predictor training
+  input [SQ_IDX_W-1:0] sq_a1_idx;
+  input rp_train_valid;
+  input [LQ_IDX_W-1:0] rp_train_lq_idx;
+  input [SQ_IDX_W-1:0] rp_train_sq_idx;
 
   // place of an entry counting from the lq head
   function automatic int age_rank(input [LQ_IDX_W-1:0] idx, input [LQ_PTR_W-1:0] head);
@@ -229,6 +251,11 @@ module chl_replay_chk (
   // oldest ordering candidate counting from the lq head
   logic order_any;
   logic order_store;
+  logic [FLUSH_CAUSE_W-1:0] order_cause;
+  logic order_late;
+  logic [LQ_IDX_W-1:0] order_idx;
+  logic [SQ_IDX_W-1:0] store_idx_a2;
+  logic [SQ_IDX_W-1:0] store_idx_a3;
   logic [ROB_POS_W-1:0] order_rob;
   logic order_live;
   logic request_held;
@@ -246,19 +273,31 @@ module chl_replay_chk (
 
   always_ff @(posedge clk) fr_rob_before <= fr_rob;
 
+  always_ff @(posedge clk) begin
+    store_idx_a2 <= sq_a1_idx;
+    store_idx_a3 <= store_idx_a2;
+  end
+
   always_comb begin
     logic [LQ_ENTRIES-1:0] order;
     int best;
-    order = lq_sl_cand | lq_ll_cand0 | lq_ll_cand1;
+    order = lq_sl_cand | lq_ll_cand0 | lq_ll_cand1 | lq_acq_cand;
     order_any = |order;
     order_store = 1'b0;
+    order_cause = FLUSH_STORE_LOAD;
+    order_late = 1'b0;
+    order_idx = '0;
     order_rob = '0;
     best = LQ_ENTRIES;
     for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
       if (order[entry] && age_rank(entry[LQ_IDX_W-1:0], alloc_lq_head) < best) begin
         best = age_rank(entry[LQ_IDX_W-1:0], alloc_lq_head);
         order_rob = lq_rob[entry*ROB_POS_W+:ROB_POS_W];
+        order_idx = entry[LQ_IDX_W-1:0];
         order_store = lq_sl_cand[entry];
+        order_late = lq_sl_late[entry];
+        order_cause = lq_sl_cand[entry] ? FLUSH_STORE_LOAD :
+            (lq_ll_cand0[entry] || lq_ll_cand1[entry]) ? FLUSH_LOAD_LOAD : FLUSH_ACQUIRE;
       end
     end
     order_live   = order_any && !(fl_valid && !rob_older(order_rob, fl_rob));
@@ -279,9 +318,9 @@ module chl_replay_chk (
       order_rob, fr_rob
   )) |=> fr_rob == $past(
       order_rob
-  ) && fr_cause == ($past(
-      order_store
-  ) ? FLUSH_STORE_LOAD : FLUSH_LOAD_LOAD))
+  ) && fr_cause == $past(
+      order_cause
+  ))
   else $error("chl_replay: flush request does not name the oldest candidate %h", $past(order_rob));
 
   a_fr_source :
@@ -298,6 +337,36 @@ module chl_replay_chk (
       rp_ev_flush_order == (request_new && fr_cause != FLUSH_STORE_LOAD))
   else $error("chl_replay: flush events disagree with the flush request");
 
+  // the kill vector that drops a candidate agrees with fl_rob
+  a_kill_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    order_any && lq_kill[order_idx] |-> fl_valid && !rob_older(
+      order_rob, fl_rob
+  ))
+  else $error("chl_replay: kill of candidate %h without a flush at or older than it", order_rob);
+
+  // predictor training
+  a_train_event :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_train_valid == rp_ev_flush_store_load)
+  else $error("chl_replay: training pulse disagrees with the store-load flush event");
+
+  a_train_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rp_train_valid |-> fr_valid && fr_cause == FLUSH_STORE_LOAD && rp_train_lq_idx == $past(
+      order_idx
+  ) && lq_rob[rp_train_lq_idx*ROB_POS_W+:ROB_POS_W] == fr_rob)
+  else $error("chl_replay: training names lq entry %0d, not the flushed load", rp_train_lq_idx);
+
+  a_train_store :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_train_valid |-> rp_train_sq_idx == $past(
+      order_late ? store_idx_a3 : store_idx_a2
+  ))
+  else
+    $error(
+        "chl_replay: training names sq entry %0d, not the store that found the load",
+        rp_train_sq_idx
+    );
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
@@ -307,10 +376,20 @@ module chl_replay_chk (
         rp_lp1_s0_valid,
         fr_valid,
         rp_ev_flush_store_load,
-        rp_ev_flush_order
+        rp_ev_flush_order,
+        rp_train_valid
       }
   ))
   else $error("chl_replay: unknown value on a control output");
+
+  a_pick_oh :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      rp_lp0_pick_oh
+  ) && $onehot0(
+      rp_lp1_pick_oh
+  ) && (rp_lp0_pick_oh & rp_lp1_pick_oh) == '0 && (rp_lp0_pick_oh != '0) == rp_lp0_pick &&
+      (rp_lp1_pick_oh != '0) == rp_lp1_pick)
+  else $error("chl_replay: one-hot picks are not one-hot or disagree with the pick valids");
 
   // every ready entry older than a pick, or left out of two picks, is a fault
   genvar e;
@@ -392,5 +471,14 @@ bind chl_replay chl_replay_chk #(
     .fr_cause(fr_cause),
     .rp_ev_flush_store_load(rp_ev_flush_store_load),
     .rp_ev_flush_order(rp_ev_flush_order),
-    .fl_rob(fl_rob)
+    .fl_rob(fl_rob),
+    .rp_lp0_pick_oh(rp_lp0_pick_oh),
+    .rp_lp1_pick_oh(rp_lp1_pick_oh),
+    .lq_kill(lq_kill),
+    .lq_sl_late(lq_sl_late),
+    .lq_acq_cand(lq_acq_cand),
+    .sq_a1_idx(sq_a1_idx),
+    .rp_train_valid(rp_train_valid),
+    .rp_train_lq_idx(rp_train_lq_idx),
+    .rp_train_sq_idx(rp_train_sq_idx)
 );

@@ -13,6 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'lq_fwd_*"
 
 // the predictor is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'reg_mdp_*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'rp_train_*"
 
 // atomics, fences and coalescing at the store buffer are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'l1at_*"
