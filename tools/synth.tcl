@@ -55,5 +55,8 @@ report_checks -from [get_cells u_ldpipe*.lp_s1_*] \
 report_checks -from [get_cells u_lq.*] -to [get_cells u_replay.rp_lp*_s0_*] \
   > $out_dir/path_pick.txt
 report_checks -to [get_cells u_lq.g_entry*.state*] > $out_dir/path_lq_state.txt
+report_checks -from [get_ports {sd_valid sd_idx*}] -to [get_cells u_lq.g_entry*.state*] \
+  > $out_dir/path_wake.txt
+report_checks -to [get_cells u_replay.fr_*] > $out_dir/path_flush_request.txt
 report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
   > $out_dir/path_rollback.txt
