@@ -32,7 +32,7 @@ Units
    * - Replay
      - ``chl_replay``
      - flush request register
-     - readiness of every waiting load, the oldest-first reissue of two loads a cycle, the flush request
+     - readiness of every waiting load, the oldest-first reissue of two loads a cycle, the flush request and the predictor's training
    * - Commit and store buffer
      - ``chl_sb``
      - 16 doubleword entries of address, data and byte mask
@@ -93,7 +93,7 @@ A load that cannot complete records a wait condition in its LQ entry. Every cond
 
 A fill is an event, so the load pipe compares the fills of the load's S1, S2 and S3 cycles with the tag of a miss, and a load whose fill has already arrived records no wait. From the cycle after S3 the LQ entry holds the wait, and the replay unit keeps a fill-seen bit for each waiting entry until the entry is picked. The bit is needed because one fill can wake more loads than the two that are picked in its cycle.
 
-Each cycle the replay unit picks the two oldest ready loads, counting from the LQ head, and sends the oldest to pipe 0. The pick uses the events of the same cycle, so a load waiting for store data that is transferred in cycle M is read in M+1 and is in S1 in M+2. Pipe 0 always carries the oldest ready load and wins L1D bank conflicts, so the oldest load cannot starve. No pick is made in a flush cycle.
+Each cycle the replay unit picks the two oldest ready loads, counting from the LQ head, and sends the oldest to pipe 0. The pick uses the events of the same cycle, so a load waiting for store data that is transferred in cycle M is read in M+1 and is in S1 in M+2. The LQ entries take the two picks as one-hot vectors, so that the path from the store data port to the entry state holds no index encoder and decoder. Pipe 0 always carries the oldest ready load and wins L1D bank conflicts, so the oldest load cannot starve. No pick is made in a flush cycle.
 
 Speculation and the reverse search
 ----------------------------------
@@ -114,19 +114,25 @@ With CTRL.CONSERVATIVE at 0 a load ignores older stores whose addresses are unkn
      - reverse search of the LQ: loads younger than the store (its column of the snapshot masks) that have searched and whose halves overlap either half of the store
    * - A2
      - N+2
-     - drop loads that now wait to reissue, and loads whose forward source is a store at least as young as this one. The replay unit picks the oldest remaining load
+     - drop loads that wait to reissue, and loads whose forward source is a store at least as young as this one, both read from registers. The replay unit picks the oldest remaining load
    * - A3
      - N+3
      - flush request output, and the earliest store completion
 
-A load's searched flag is set when its S1 is recorded and cleared when it enters a wait or is killed. A load in S1 in cycle N did not see the new address, and its record at the end of N makes it visible to A1 in N+1. A load in S1 in N+1 or later sees the address itself. The forward source is recorded at the end of S2 as a ROB position, so a store that has already committed is still compared correctly. A line-crossing load whose first pass was in S1 in cycle N learns its outcome one cycle later than other loads, so its candidate is held to A3 and its flush request goes out in N+4.
+A load's searched flag is set when its S1 is recorded and cleared when it enters a wait or is killed. A load in S1 in cycle N did not see the new address, and its record at the end of N makes it visible to A1 in N+1. A load in S1 in N+1 or later sees the address itself. The forward source is recorded at the end of S2 as a ROB position, so a store that has already committed is still compared correctly. A line-crossing load whose first pass was in S1 in cycle N records its forward source one cycle later than other loads, so its candidate is held to A3, where the source is compared with the store's ROB position, and its flush request goes out in N+4. A held candidate is dropped when its entry is killed or committed before A3, because the entry can be allocated again by then.
 
-The replay unit holds one flush request. A new candidate replaces it when it is older, and a flush at or older than the held position cancels it. The request has three sources, which are the A2 candidates and the load-load candidates of the two pipes.
+The filter reads only registers, because the L1D response arrives too late in the cycle to pass through the filter and the pick. A load whose S3 sends it to a wait in the cycle of its filter therefore stays a candidate and is flushed, although its reissue would have searched again. This costs a refetch and never a wrong value.
+
+The replay unit holds one flush request. A new candidate replaces it when it is older, and a flush at or older than the held position cancels it. The request has four sources: the store-load candidates of A2 and A3, the load-load candidates of the two pipes and the acquire candidates. A load that is a candidate of several kinds is requested as store-load before load-load before acquire. The compares of every entry with the held position and the flush position are made beside the pick, so the picked one-hot vector meets them in an AND-OR and otherwise only selects ``fr_rob``. A flush that cancels the held request does not stop a surviving candidate of the same cycle from raising a new one.
+
+Every store-load request that is raised or replaces the held one also trains the predictor. In the cycle in which the request is first output, ``rp_train_valid`` is high for one cycle with the load's LQ index (``rp_train_lq_idx``) and the SQ index of the store whose address found it (``rp_train_sq_idx``). A candidate killed by a flush in its own cycle raises no request and trains nothing.
 
 Coherence ordering
 ------------------
 
 An invalidation or eviction transferred in cycle N is registered and, in N+1, marks every searched LQ entry on that line, in either half. A load in S2 compares its line with every younger entry of the LQ that is searched and marked, and the oldest match becomes a load-load candidate in the next cycle. Forwarded loads are marked like the others, because an older load of the same address may still read the new value from the L1D.
+
+The atomic unit reports an acquire op (a FENCE with R in its successor set, FENCE.TSO, any LR, or an SC or AMO with aq) that is about to complete with a one-cycle pulse in cycle C on ``at_acq_valid`` and its ROB position on ``at_acq_rob``. The LQ registers both, and in C+1 every marked entry younger than the op is an acquire candidate. The marks read in C+1 include those that an invalidation transferred in C-1 wrote at the end of C. The replay unit writes the request at the end of C+1, so ``fr_valid`` is output in C+2, and the atomic unit completes the op no earlier than C+2. The request is counted in FLUSH_ORDER.
 
 Line-crossing accesses
 ----------------------
@@ -146,7 +152,7 @@ A flush kills every LQ and SQ entry at or younger than the flush position. The L
 Timing
 ------
 
-At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the reverse search with the violation pick, and the tail rollback after a flush. ``make synth`` at full size reports these worst paths, in static timing with ideal clocks and a 50 ps setup margin:
+At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the violation pick, and the tail rollback after a flush. ``make synth`` at full size reports these worst paths, in static timing with ideal clocks and a 50 ps setup margin:
 
 .. list-table::
    :header-rows: 1
@@ -156,21 +162,24 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - Slack
    * - S1 search and select
      - S1 byte range register of a load pipe, S2 one-hot select register
-     - +488 ps
+     - +568 ps
    * - reissue pick
-     - LQ wait argument, S0 index register of a reissue
-     - +601 ps
-   * - tail rollback
-     - ``fl_rob``, LQ tail register
-     - +97 ps
-   * - reverse search and violation pick
-     - L1D response of S3, flush request register
-     - -186 ps
-   * - commit into the store buffer
-     - SQ head pointer, store buffer data register
-     - -124 ps
+     - LQ wait argument, S0 valid register of a reissue
+     - +489 ps
    * - wake-up into the LQ state
      - ``sd_valid``, LQ entry state
-     - -21 ps
+     - +443 ps
+   * - violation pick
+     - LQ head pointer, flush request register
+     - +482 ps
+   * - tail rollback
+     - ``fl_rob``, LQ tail register
+     - +190 ps
+   * - commit into the store buffer
+     - SQ head pointer, store buffer data register
+     - +63 ps
+   * - SQ completion
+     - SQ head pointer, ROB position register of ``cpl1``
+     - -39 ps
 
-The reverse search itself (A1 to A2) has more than 1 ns of slack. The failing path enters the A2 filter late, because a load that S3 sends to a wait in the A2 cycle must not be flushed.
+The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. The only failing endpoints (8) are the ROB position bits of the second SQ completion port.

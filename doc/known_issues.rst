@@ -12,9 +12,9 @@ Features not built
    * - Feature
      - State
    * - memory dependence predictor (``MDP_EN``, CTRL.MDP_DISABLE, MDP_CLEAR, PRED_WAIT)
-     - not built. Loads speculate blindly whatever ``MDP_EN`` says. The parameter, the register fields and the counter exist, and the counter stays 0
-   * - LR, SC, AMOs, FENCE and FENCE.TSO, the L1D atomic port and the acquire check (flush request cause 2)
-     - not built. These ops must not be dispatched, and the atomic port stays idle
+     - not built. Loads speculate blindly whatever ``MDP_EN`` says. The parameter, the register fields and the counter exist, and the counter stays 0. The replay unit's training outputs are built and read by nothing
+   * - LR, SC, AMOs, FENCE and FENCE.TSO and the L1D atomic port
+     - not built. These ops must not be dispatched, and the atomic port stays idle. The acquire check (flush request cause 2) is built in the LQ and the replay unit, and its input from the atomic unit is tied low until that unit exists
    * - store buffer coalescing (``SB_COALESCE``, CTRL.COALESCE_DISABLE)
      - not built. Every retired doubleword takes its own entry
 
@@ -28,6 +28,8 @@ Checks not run yet
      - State
    * - directed tests of the protocol model cases that need atomics or fences (:doc:`verification`, Protocol model cases)
      - waiting for those ops
+   * - tests of the acquire check and of the training outputs
+     - waiting for the atomic unit and the predictor, which drive and read them. Until then the bound checker of the replay unit checks the training outputs at every store-load request, and the acquire assertions of the LQ and replay checkers are not exercised, because the acquire input is tied low
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
 
@@ -42,4 +44,4 @@ Targets
    * - below one violation per 1,000 iterations of an aliasing loop with the predictor
      - not measured, because the predictor is not built
    * - 400 MHz at the ASAP7 slow corner
-     - missed. ``make synth`` at full size gives a worst setup slack of -186 ps in static timing with a 50 ps setup margin (118 failing endpoints), while its estimate of the layout meets the clock with 14 ps to spare. The failing paths run from the L1D response of S3 through the A2 filter into the flush request register, from the SQ head pointer through the commit shift into the store buffer entries, and from store data through the reissue pick into the LQ state (-21 ps). No layout has been run
+     - missed. ``make synth`` at full size gives a worst setup slack of -39 ps in static timing with a 50 ps setup margin (8 failing endpoints), while its estimate of the layout meets the clock with 8 ps to spare. The failing paths run from the SQ head pointer into the ROB position register of the second SQ completion port. No layout has been run
