@@ -84,7 +84,8 @@ module chl_ldpipe (
     reg_conservative,
     lp_ev_forward,
     lp_ev_replay,
-    lp_ev_wait
+    lp_ev_wait,
+    lp_s3_wait_known
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -197,6 +198,9 @@ module chl_ldpipe (
   output lp_ev_forward;
   output lp_ev_replay;
   output [WAIT_W-1:0] lp_ev_wait;
+
+  // s3 wait decided before the l1d response
+  output lp_s3_wait_known;
 
   `include "chl_age.vh"
 
@@ -727,6 +731,7 @@ module chl_ldpipe (
   assign lp_ev_forward = lp_s3_live & lp_s3_done & lp_s3_load_forward;
   assign lp_ev_replay = lp_s3_live & ~lp_s3_done;
   assign lp_ev_wait = lp_s3_wait;
+  assign lp_s3_wait_known = lp_s3_valid & ((lp_s3_early_wait != WAIT_NONE) | lp_first_waits);
 
   // s4 writeback
   always @(posedge clk or negedge rst_n) begin

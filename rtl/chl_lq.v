@@ -118,7 +118,9 @@ module chl_lq (
     lq_sl_late,
     at_acq_valid,
     at_acq_rob,
-    lq_acq_cand
+    lq_acq_cand,
+    lp0_s3_wait_known,
+    lp1_s3_wait_known
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -271,6 +273,10 @@ module chl_lq (
   input at_acq_valid;
   input [ROB_POS_W-1:0] at_acq_rob;
   output [LQ_ENTRIES-1:0] lq_acq_cand;
+
+  // s3 waits known before the l1d response
+  input lp0_s3_wait_known;
+  input lp1_s3_wait_known;
 
   `include "chl_age.vh"
 
@@ -429,12 +435,14 @@ module chl_lq (
       wire overlap_a1 = first_first | first_second | second_first | second_second;
       wire hit_a1 = sq_a1_valid & valid & searched & |(mask & lq_store_oh_a1) & overlap_a1;
 
-      // a2 and a3 filters from registered state only. A load that s3 sends to a wait in the same
-      // cycle stays a candidate, because the l1d response comes too late in the cycle for the pick.
+      // a2 and a3 filters from registered state only. A load that s3 sends to a wait on this
+      // cycle's l1d response stays a candidate, because the response comes too late for the pick.
       // A flush in this cycle is left to the replay, which drops the oldest candidate when it is killed
+      wire leaves_known = (lp0_s3_wait_known & (lp0_s3_idx == ENTRY)) |
+          (lp1_s3_wait_known & (lp1_s3_idx == ENTRY));
       wire forward_younger_a2 = fwd_valid & ~fwd_sb & ~rob_older(fwd_rob, lq_store_rob_a2);
       wire forward_younger_a3 = fwd_valid & ~fwd_sb & ~rob_older(fwd_rob, lq_store_rob_a3);
-      wire settled = valid & ~waiting;
+      wire settled = valid & ~waiting & ~leaves_known;
       wire candidate_a2 = lq_hit_a2[e] & ~forward_younger_a2;
       wire candidate_a3 = lq_late_a3[e] & ~forward_younger_a3;
 

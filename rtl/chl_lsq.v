@@ -510,6 +510,8 @@ module chl_lsq (
   wire [LQ_ENTRIES-1:0] rp_lp1_pick_oh;
   wire [LQ_ENTRIES-1:0] lq_sl_late;
   wire [LQ_ENTRIES-1:0] lq_acq_cand;
+  wire lp0_s3_wait_known;
+  wire lp1_s3_wait_known;
 
   // acquire check
   wire at_acq_valid;
@@ -798,7 +800,8 @@ module chl_lsq (
       .reg_conservative(reg_conservative),
       .lp_ev_forward   (lp0_ev_forward),
       .lp_ev_replay    (lp0_ev_replay),
-      .lp_ev_wait      (lp0_ev_wait)
+      .lp_ev_wait      (lp0_ev_wait),
+      .lp_s3_wait_known(lp0_s3_wait_known)
   );
 
   chl_ldpipe #(
@@ -892,7 +895,8 @@ module chl_lsq (
       .reg_conservative(reg_conservative),
       .lp_ev_forward   (lp1_ev_forward),
       .lp_ev_replay    (lp1_ev_replay),
-      .lp_ev_wait      (lp1_ev_wait)
+      .lp_ev_wait      (lp1_ev_wait),
+      .lp_s3_wait_known(lp1_s3_wait_known)
   );
 
   chl_lq #(
@@ -1020,7 +1024,9 @@ module chl_lsq (
       .lq_sl_late         (lq_sl_late),
       .at_acq_valid       (at_acq_valid),
       .at_acq_rob         (at_acq_rob),
-      .lq_acq_cand        (lq_acq_cand)
+      .lq_acq_cand        (lq_acq_cand),
+      .lp0_s3_wait_known  (lp0_s3_wait_known),
+      .lp1_s3_wait_known  (lp1_s3_wait_known)
   );
 
   chl_replay #(

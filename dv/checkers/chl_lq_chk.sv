@@ -137,7 +137,9 @@ module chl_lq_chk (
     lq_sl_late,
     at_acq_valid,
     at_acq_rob,
-    lq_acq_cand
+    lq_acq_cand,
+    lp0_s3_wait_known,
+    lp1_s3_wait_known
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -315,6 +317,8 @@ module chl_lq_chk (
   input at_acq_valid;
   input [ROB_POS_W-1:0] at_acq_rob;
   input [LQ_ENTRIES-1:0] lq_acq_cand;
+  input lp0_s3_wait_known;
+  input lp1_s3_wait_known;
 
   // sq indices in the circular range [from, upto)
   function automatic [SQ_ENTRIES-1:0] sq_range(input [SQ_PTR_W-1:0] from,
@@ -463,6 +467,21 @@ module chl_lq_chk (
   ))
   else $error("chl_lq: unknown value on a control output");
 
+  // a wait known before the l1d response is a real wait
+  a_wait_known0 :
+  assert property (@(posedge clk) disable iff (!rst_n) lp0_s3_wait_known |-> lp0_s3_valid && !lp0_s3_done)
+  else
+    $error(
+        "chl_lq: pipe 0 reports a known wait for entry %0d that completes", $sampled(lp0_s3_idx)
+    );
+
+  a_wait_known1 :
+  assert property (@(posedge clk) disable iff (!rst_n) lp1_s3_wait_known |-> lp1_s3_valid && !lp1_s3_done)
+  else
+    $error(
+        "chl_lq: pipe 1 reports a known wait for entry %0d that completes", $sampled(lp1_s3_idx)
+    );
+
   a_pick_oh0 :
   assert property (@(posedge clk) disable iff (!rst_n)
     rp_lp0_pick_oh == (rp_lp0_pick ? {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1} << rp_lp0_pick_idx : '0))
@@ -524,6 +543,7 @@ module chl_lq_chk (
   logic [ROB_POS_W-1:0] acq_seen_rob;
   logic [LQ_ENTRIES-1:0] forward_covers_a3;
   logic [LQ_ENTRIES-1:0] kept;
+  logic [LQ_ENTRIES-1:0] leaves_known;
   logic [LINE_OFF_W-1:0] store_first_hi;
   logic [ROB_POS_W-1:0] lp0_s2_rob;
   logic [ROB_POS_W-1:0] lp1_s2_rob;
@@ -588,7 +608,9 @@ module chl_lq_chk (
       bounced[entry] = live && ((lp0_s0_bounce && pick0_seen && pick0_seen_idx == index) ||
                                 (lp1_s0_bounce && pick1_seen && pick1_seen_idx == index));
       leaves[entry] = wait0[entry] || wait1[entry] || bounced[entry];
-      settled[entry] = lq_valid[entry] && !lq_kill[entry] && !lq_waiting[entry];
+      leaves_known[entry] = (lp0_s3_wait_known && lp0_s3_idx == index) ||
+          (lp1_s3_wait_known && lp1_s3_idx == index);
+      settled[entry] = lq_valid[entry] && !lq_kill[entry] && !lq_waiting[entry] && !leaves_known[entry];
       kept[entry] = live;
 
       // halves of the entry
@@ -792,7 +814,7 @@ module chl_lq_chk (
       // registered state only
       a_sl_exact :
       assert property (@(posedge clk) disable iff (!rst_n)
-        lq_sl_cand[e] == (lq_valid[e] && !lq_waiting[e] && ($past(
+        lq_sl_cand[e] == (lq_valid[e] && !lq_waiting[e] && !leaves_known[e] && ($past(
           found_a1[e] && !recent_split[e]
       ) && !forward_covers_a2[e] || $past(
           found_a1[e] && recent_split[e], 2
@@ -1033,5 +1055,7 @@ bind chl_lq chl_lq_chk #(
     .lq_sl_late(lq_sl_late),
     .at_acq_valid(at_acq_valid),
     .at_acq_rob(at_acq_rob),
-    .lq_acq_cand(lq_acq_cand)
+    .lq_acq_cand(lq_acq_cand),
+    .lp0_s3_wait_known(lp0_s3_wait_known),
+    .lp1_s3_wait_known(lp1_s3_wait_known)
 );
