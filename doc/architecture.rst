@@ -121,7 +121,7 @@ With CTRL.CONSERVATIVE at 0 a load ignores older stores whose addresses are unkn
 
 A load's searched flag is set when its S1 is recorded and cleared when it enters a wait or is killed. A load in S1 in cycle N did not see the new address, and its record at the end of N makes it visible to A1 in N+1. A load in S1 in N+1 or later sees the address itself. The forward source is recorded at the end of S2 as a ROB position, so a store that has already committed is still compared correctly. A line-crossing load whose first pass was in S1 in cycle N records its forward source one cycle later than other loads, so its candidate is held to A3, where the source is compared with the store's ROB position, and its flush request goes out in N+4. A held candidate is dropped when its entry is killed or committed before A3, because the entry can be allocated again by then.
 
-The filter reads only registers, because the L1D response arrives too late in the cycle to pass through the filter and the pick. A load whose S3 sends it to a wait in the cycle of its filter therefore stays a candidate and is flushed, although its reissue would have searched again. This costs a refetch and never a wrong value.
+The filter reads only registers, because the L1D response arrives too late in the cycle to pass through the filter and the pick. A wait decided before that response (in S2, on a store or on older store addresses, or by the first half of a line-crossing load) is known from the S3 registers and removes the load. A load that S3 sends to a wait on the L1D response in the cycle of its filter stays a candidate and is flushed, although its reissue would have searched again. This costs a refetch and never a wrong value.
 
 The replay unit holds one flush request. A new candidate replaces it when it is older, and a flush at or older than the held position cancels it. The request has four sources: the store-load candidates of A2 and A3, the load-load candidates of the two pipes and the acquire candidates. A load that is a candidate of several kinds is requested as store-load before load-load before acquire. The compares of every entry with the held position and the flush position are made beside the pick, so the picked one-hot vector meets them in an AND-OR and otherwise only selects ``fr_rob``. A flush that cancels the held request does not stop a surviving candidate of the same cycle from raising a new one.
 
@@ -162,24 +162,24 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - Slack
    * - S1 search and select
      - S1 byte range register of a load pipe, S2 one-hot select register
-     - +568 ps
+     - +699 ps
    * - reissue pick
      - LQ wait argument, S0 valid register of a reissue
-     - +489 ps
+     - +516 ps
    * - wake-up into the LQ state
      - ``sd_valid``, LQ entry state
-     - +443 ps
+     - +325 ps
    * - violation pick
-     - LQ head pointer, flush request register
-     - +482 ps
+     - S3 register of a load pipe, flush request register
+     - +423 ps
    * - tail rollback
      - ``fl_rob``, LQ tail register
-     - +190 ps
+     - +311 ps
    * - commit into the store buffer
      - SQ head pointer, store buffer data register
-     - +63 ps
-   * - SQ completion
-     - SQ head pointer, ROB position register of ``cpl1``
-     - -39 ps
+     - +44 ps
+   * - allocation into the LQ link bit
+     - ``dp_ld0_rob``, link bit of an LQ entry
+     - +19 ps
 
-The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. The only failing endpoints (8) are the ROB position bits of the second SQ completion port.
+The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. Paths that a change of the RTL does not touch can move by up to about 190 ps from one run to the next, so a slack below that is not settled until layout.

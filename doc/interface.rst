@@ -610,7 +610,7 @@ Every load that retires returns, byte by byte, the value of the youngest store o
      - the oldest such load, with ``fr_valid`` output no later than the op's completion. The check also counts the marks that an invalidation of the previous cycle is writing in the cycle of the check
      - 2
 
-A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. The one exception is a load whose S3 is in cycle N+2 for a store address transferred in cycle N, or in N+3 when it crosses a line and its first pass was in S1 in cycle N, and that goes to a wait there: it is still a candidate of that store, and its flush request is output and counted in FLUSH_STORE_LOAD like any other, because the decision is taken from registered state before the L1D answers. A load whose address generation faulted is never a candidate. A line-crossing load records one forward source for both halves, which is the older of the two. A half that read the L1D or the store buffer counts as older than every SQ op, so a load of which either half did not forward from an SQ op is a candidate of every older store that overlaps either half. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
+A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. The one exception is a load whose S3 is in cycle N+2 for a store address transferred in cycle N, or in N+3 when it crosses a line and its first pass was in S1 in cycle N, and that goes to a wait there on the L1D response of that cycle (a miss, or a request that was refused): it is still a candidate of that store, and its flush request is output and counted in FLUSH_STORE_LOAD like any other, because the decision is taken from registered state before the L1D answers. A load whose address generation faulted is never a candidate. A line-crossing load records one forward source for both halves, which is the older of the two. A half that read the L1D or the store buffer counts as older than every SQ op, so a load of which either half did not forward from an SQ op is a candidate of every older store that overlaps either half. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
 
 An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5. A misaligned LR, SC or AMO completes with an address-misaligned exception and no memory access.
 

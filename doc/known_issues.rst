@@ -44,4 +44,4 @@ Targets
    * - below one violation per 1,000 iterations of an aliasing loop with the predictor
      - not measured, because the predictor is not built
    * - 400 MHz at the ASAP7 slow corner
-     - missed. ``make synth`` at full size gives a worst setup slack of -39 ps in static timing with a 50 ps setup margin (8 failing endpoints), while its estimate of the layout meets the clock with 8 ps to spare. The failing paths run from the SQ head pointer into the ROB position register of the second SQ completion port. No layout has been run
+     - not measured after layout. ``make synth`` at full size meets the clock in static timing with 19 ps to spare after a 50 ps setup margin, and its estimate of the layout with 27 ps. No layout has been run

@@ -76,7 +76,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | flush request after a store address resolves past a performed younger load | 3 cycles | 3 cycles | `make test`, `latency_flush_request` |
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop | below 1 | not measured, predictor not built | |
-| clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing by 39 ps (with a 50 ps setup margin), met with 8 ps to spare in the synthesis estimate of the layout | `make synth` |
+| clock, full size, ASAP7 slow corner | 400 MHz | met in static timing with 19 ps to spare (after a 50 ps setup margin) and with 27 ps in the synthesis estimate of the layout, not measured after layout | `make synth` |
 
 ## Tools
 
