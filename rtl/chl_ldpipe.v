@@ -86,7 +86,8 @@ module chl_ldpipe (
     lp_ev_replay,
     lp_ev_wait,
     mdp_s2_wait,
-    mdp_s2_sq
+    mdp_s2_sq,
+    lp_s3_wait_known
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -203,6 +204,8 @@ module chl_ldpipe (
   // predicted wait
   input mdp_s2_wait;
   input [SQ_IDX_W-1:0] mdp_s2_sq;
+  // s3 wait decided before the l1d response
+  output lp_s3_wait_known;
 
   `include "chl_age.vh"
 
@@ -736,6 +739,7 @@ module chl_ldpipe (
   assign lp_ev_forward = lp_s3_live & lp_s3_done & lp_s3_load_forward;
   assign lp_ev_replay = lp_s3_live & ~lp_s3_done;
   assign lp_ev_wait = lp_s3_wait;
+  assign lp_s3_wait_known = lp_s3_valid & ((lp_s3_early_wait != WAIT_NONE) | lp_first_waits);
 
   // s4 writeback
   always @(posedge clk or negedge rst_n) begin

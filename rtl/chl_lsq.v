@@ -506,6 +506,12 @@ module chl_lsq (
   wire [LQ_ENTRIES-1:0] lq_ll_cand0;
   wire [LQ_ENTRIES-1:0] lq_ll_cand1;
   wire [LQ_ENTRIES*ROB_POS_W-1:0] lq_rob;
+  wire [LQ_ENTRIES-1:0] rp_lp0_pick_oh;
+  wire [LQ_ENTRIES-1:0] rp_lp1_pick_oh;
+  wire [LQ_ENTRIES-1:0] lq_sl_late;
+  wire [LQ_ENTRIES-1:0] lq_acq_cand;
+  wire lp0_s3_wait_known;
+  wire lp1_s3_wait_known;
 
   // atomics and fences
   wire sq_at_ready;
@@ -530,11 +536,6 @@ module chl_lsq (
   wire [SQ_IDX_W-1:0] mdp_lp0_s2_sq;
   wire mdp_lp1_s2_wait;
   wire [SQ_IDX_W-1:0] mdp_lp1_s2_sq;
-
-  // no violation pick drives the training yet, so the predictor table stays empty
-  assign rp_train_valid  = 1'b0;
-  assign rp_train_lq_idx = {LQ_IDX_W{1'b0}};
-  assign rp_train_sq_idx = {SQ_IDX_W{1'b0}};
 
   chl_alloc #(
       .LQ_ENTRIES (LQ_ENTRIES),
@@ -812,7 +813,8 @@ module chl_lsq (
       .lp_ev_replay    (lp0_ev_replay),
       .lp_ev_wait      (lp0_ev_wait),
       .mdp_s2_wait     (mdp_lp0_s2_wait),
-      .mdp_s2_sq       (mdp_lp0_s2_sq)
+      .mdp_s2_sq       (mdp_lp0_s2_sq),
+      .lp_s3_wait_known(lp0_s3_wait_known)
   );
 
   chl_ldpipe #(
@@ -908,7 +910,8 @@ module chl_lsq (
       .lp_ev_replay    (lp1_ev_replay),
       .lp_ev_wait      (lp1_ev_wait),
       .mdp_s2_wait     (mdp_lp1_s2_wait),
-      .mdp_s2_sq       (mdp_lp1_s2_sq)
+      .mdp_s2_sq       (mdp_lp1_s2_sq),
+      .lp_s3_wait_known(lp1_s3_wait_known)
   );
 
   chl_lq #(
@@ -1030,7 +1033,15 @@ module chl_lsq (
       .lq_sl_cand         (lq_sl_cand),
       .lq_ll_cand0        (lq_ll_cand0),
       .lq_ll_cand1        (lq_ll_cand1),
-      .lq_rob             (lq_rob)
+      .lq_rob             (lq_rob),
+      .rp_lp0_pick_oh     (rp_lp0_pick_oh),
+      .rp_lp1_pick_oh     (rp_lp1_pick_oh),
+      .lq_sl_late         (lq_sl_late),
+      .at_acq_valid       (at_acq_valid),
+      .at_acq_rob         (at_acq_rob),
+      .lq_acq_cand        (lq_acq_cand),
+      .lp0_s3_wait_known  (lp0_s3_wait_known),
+      .lp1_s3_wait_known  (lp1_s3_wait_known)
   );
 
   chl_replay #(
@@ -1072,7 +1083,16 @@ module chl_lsq (
       .fr_rob                (fr_rob),
       .fr_cause              (fr_cause),
       .rp_ev_flush_store_load(rp_ev_flush_store_load),
-      .rp_ev_flush_order     (rp_ev_flush_order)
+      .rp_ev_flush_order     (rp_ev_flush_order),
+      .rp_lp0_pick_oh        (rp_lp0_pick_oh),
+      .rp_lp1_pick_oh        (rp_lp1_pick_oh),
+      .lq_kill               (lq_kill),
+      .lq_sl_late            (lq_sl_late),
+      .lq_acq_cand           (lq_acq_cand),
+      .sq_a1_idx             (sq_a1_idx),
+      .rp_train_valid        (rp_train_valid),
+      .rp_train_lq_idx       (rp_train_lq_idx),
+      .rp_train_sq_idx       (rp_train_sq_idx)
   );
 
   chl_sb #(

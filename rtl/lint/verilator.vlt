@@ -24,9 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_op'*"
 // split stores are refused with an exception until line-crossing accesses are built
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_split'*"
 
-// the acquire check that takes these is not built yet in the load queue
-lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'at_acq_*"
-
 // the tail pointers are exported for the bound allocation checker only
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_tail'*"
 
