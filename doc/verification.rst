@@ -24,7 +24,7 @@ Testbench
    * - L1D
      - ``tb_l1d``
      - L1D load ports, fill, store lanes, atomic port
-     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts
+     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts. Each store lane stalls on its own random draw, and ``l1st1_ready`` is raised only with ``l1st0_ready``
    * - Coherence source
      - ``tb_coh``
      - ``coh``
@@ -80,7 +80,7 @@ Checks
    * - completion
      - names a live store, once per dispatch, after its address, after its data unless it takes an exception at its address, with data 0 when it has no exception
    * - drain stream
-     - each lane transfer equals the next expected doubleword (address, mask and masked data), lane 1 only with lane 0, no doubleword earlier than the second cycle after its commit, and none left over
+     - each lane transfer, counted from that lane's own valid and ready, equals the next expected doubleword (address, mask and masked data), lane 1 only with lane 0, no doubleword earlier than the second cycle after its commit, and none left over
    * - memory
      - at the end of a program the L1D image equals the reference image
    * - fixed latency
@@ -130,7 +130,7 @@ Checks
    * - L1D load ports
      - a response exactly two cycles after each accepted request and at no other time (a property of the L1D model)
    * - store lanes
-     - lane 0 keeps valid and payload until taken. Lane 1 keeps them while lane 0 is not taken, and its entry moves to lane 0 when lane 0 is taken alone. Lane 1 valid and taken only with lane 0
+     - lane 0 keeps valid and payload until taken. Lane 1 keeps them while lane 0 is not taken, and its entry moves to lane 0 when lane 0 is taken alone. Lane 1 valid and taken only with lane 0. ``l1st1_ready`` high only with ``l1st0_ready`` (a property of the L1D model)
    * - atomic port
      - valid and payload held until taken. The L1D model fails the test on any atomic request, since no atomic op is dispatched
    * - registers
@@ -193,7 +193,7 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - ``flush_then_dispatch``
      - 30 flushes at the oldest, the youngest and random positions of a running program, with a group offered in the next cycle. When ``dp_ready`` is high then, the flushed op must be allocated again in that cycle
    * - ``drain_two_lanes``
-     - a store buffer filled while the lanes are held drains two entries in one cycle, and lane 1 is held for one cycle while lane 0 is taken
+     - a store buffer filled while the lanes are held drains two entries in one cycle, and lane 1 is held for one cycle while lane 0 is taken. Then 48 doubleword stores commit while lane 0 stalls in 30% of cycles and lane 1 in 50%, each on its own draw. The run must show two-lane drains, lane 1 held while lane 0 is taken, and both lanes held, and prints ``drain: random stalls`` with their counts
    * - ``fill_wake_many``
      - six loads wait for one fill. All must complete, the two oldest with S1 no later than 3 cycles after the fill, oldest first
    * - ``meet_data_in_s2``
@@ -227,7 +227,7 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - Test
      - Program
    * - ``rand_basic``
-     - 3,000 ops, random idle cycles on the dispatch, address, data and commit ports, store lane backpressure, misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
+     - 3,000 ops, random idle cycles on the dispatch, address, data and commit ports, independent backpressure on the two store lanes (lane 0 stalls in 0 to 40% of cycles, lane 1 in 0 to 50% more), misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
    * - ``rand_mixed``
      - as ``rand_basic`` with 10% of accesses misaligned inside a line, 0.8% crossing a line, 0.6% address faults, 1% error-line loads, a random flush in 0.8% of cycles and an invalidation or eviction in 2%
    * - ``rand_flush``
@@ -289,7 +289,7 @@ Measurements
 Cover points
 ------------
 
-The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, and a flush that removes every entry. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
+The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, both lanes valid with lane 0 held, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, and a flush that removes every entry. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
 
 Readings of the specification
 -----------------------------

@@ -785,6 +785,10 @@ module chl_lsq_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) l1st1_valid && l1st1_ready |-> l1st0_valid && l1st0_ready)
   else tb_pkg::fail("store lane 1 transferred without lane 0");
 
+  // the L1D side, a property of the L1D model
+  assert property (@(posedge clk) disable iff (!rst_n) l1st1_ready |-> l1st0_ready)
+  else tb_pkg::fail("l1st1_ready high while l1st0_ready is low");
+
   // l1d atomic port
   assert property (@(posedge clk) disable iff (!rst_n) l1at_req_valid && !l1at_req_ready |=>
                    l1at_req_valid && $stable(l1at_req_kind) && $stable(l1at_req_fn) &&
@@ -803,6 +807,7 @@ module chl_lsq_port_chk (
   cover property (@(posedge clk) disable iff (!rst_n) cpl0_valid && cpl1_valid);
   cover property (@(posedge clk) disable iff (!rst_n) l1st0_valid && l1st0_ready && l1st1_valid && l1st1_ready);
   cover property (@(posedge clk) disable iff (!rst_n) l1st0_valid && l1st0_ready && l1st1_valid && !l1st1_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) l1st0_valid && !l1st0_ready && l1st1_valid);
   cover property (@(posedge clk) disable iff (!rst_n) l1ld0_req_valid && l1ld1_req_valid && !l1ld1_req_ready);
   cover property (@(posedge clk) disable iff (!rst_n) fl_valid ##1 dp_valid && dp_ready);
   cover property (@(posedge clk) disable iff (!rst_n) fl_valid && cm_valid && cm_ready);

@@ -1219,6 +1219,31 @@
     end
     if (pair_cycles == 0) fail("no two store buffer entries drained in one cycle");
     $display("drain: %0d pairs, lane 1 held in %0d cycles", pair_cycles, st_lane1_held);
+    drain_random_stalls();
+  endtask
+
+  // each lane stalls on its own draw while stores keep committing
+  task automatic drain_random_stalls();
+    int pairs = st_drain_pairs;
+    int held = st_lane1_held;
+    int both_stalled = 0;
+    int t0 = cyc;
+    pct_lane_stall = 30;
+    pct_lane1_stall = 50;
+    for (int i = 0; i < 48; i++) void'(push_store(at(i % 4, 8 * (i % 8)), SIZE_DOUBLE, urand64()));
+    while (!program_idle()) begin
+      @(negedge clk);
+      #1;
+      if (l1st0_valid && !l1st0_ready && l1st1_valid) both_stalled++;
+      tick();
+      if (cyc - t0 > 2000) fail("stores did not drain under random lane stalls");
+    end
+    pct_lane_stall = 0;
+    pct_lane1_stall = 0;
+    $display("drain: random stalls, %0d pairs, lane 1 held in %0d cycles, both lanes held in %0d cycles",
+             st_drain_pairs - pairs, st_lane1_held - held, both_stalled);
+    if (st_drain_pairs == pairs || st_lane1_held == held || both_stalled == 0)
+      fail("random lane stalls did not reach a pair, a held lane 1 and two held lanes");
   endtask
 
   // move the SQ tail
