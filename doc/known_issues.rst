@@ -18,6 +18,17 @@ Features not built
    * - store buffer coalescing (``SB_COALESCE``, CTRL.COALESCE_DISABLE)
      - not built. Every retired doubleword takes its own entry
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - State
+   * - ``flush_wait_s3``
+     - fails in every round. A load in S1 in the cycle N of an older store's address that goes to a wait in S3 (N+2), after a refused request or a miss, gets no store-load flush request, although the specification keeps it a candidate of that store. The load reissues and returns the right value, so only the request and its count in FLUSH_STORE_LOAD are missing
+
 Checks not run yet
 ------------------
 

@@ -56,7 +56,7 @@ The reference model is a memory image written in program order at commit. Every 
 
 An op that completes with an exception is not committed. When it reaches the ROB head its cause is checked and the ROB flushes from its position. The expected cause is the injected one for an address generation fault and 5 for a load that touches an error line, in that order of priority. Line-crossing accesses execute and take no exception. The op then leaves the program and the younger ops are dispatched again.
 
-Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
+Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. A directed test can hold the answer back. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
 
 Remote writes
 ~~~~~~~~~~~~~
@@ -88,9 +88,9 @@ Checks
    * - S1 request
      - such a load without an overlapping store makes an L1D request of its own address and size in N+1
    * - store resolved past a load
-     - a store address transferred in cycle N passes a younger load when they share a byte that the load read in a pass whose S1 was in cycle N or earlier, and no store between them in program order that also shares a byte with the load had its address before that S1. The final S1 of a load written back in cycle W is W-3, and W-4 for the first half of a line-crossing load
+     - a store address transferred in cycle N passes a younger load when they share a byte that the load read in a pass whose S1 was in cycle N or earlier, and no store between them in program order that also shares a byte with the load had its address before that S1. For a line-crossing load each half needs such a store of its own, known at that half's S1, because the load records the older of its two forward sources. The final S1 of a load written back in cycle W is W-3, and W-4 for the first half of a line-crossing load
    * - flush request deadline
-     - when a store address of cycle N passes a load that is live and written back by N+3, ``fr_valid`` is high in N+3 with ``fr_rob`` at or older than the oldest such load. A line-crossing load whose first pass was in S1 in cycle N is written back in N+4, and the request must then name it or an older load in N+4
+     - when a store address of cycle N passes a load that is live and written back by N+3, ``fr_valid`` is high in N+3 with ``fr_rob`` at or older than the oldest such load, also when a flush between N and N+3 cancelled an earlier request. A line-crossing load whose first pass was in S1 in cycle N is written back in N+4, and the request must then name it or an older load in N+4
    * - committed loads
      - no load commits that a store address passed, whatever its value
    * - flush request
@@ -206,6 +206,12 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - a store address comes in the S0 or the S1 cycle (N) of a younger load of its address, on either pipe, with the store data already present. Two more rounds use an 8-byte load at line offset 60 and a store address in the S1 cycle of its first pass, with the store in the first line or in the second. The load must either be named by a store-load request by N+3 (N+4 for the line-crossing load and a store in its first line) or have returned its committed value in its first writeback
    * - ``order_invalidate``
      - the younger of two loads of one remote line performs, an invalidation with a remote write (round 1), an eviction (round 2) or an invalidation with the loads on two doublewords of the line (round 3) follows, and the older load then performs. The younger load must be named by a load-load request and must commit the line's latest version
+   * - ``flush_crossing_source``
+     - an 8-byte load at line offset 60 takes its halves from different sources, and a byte store S between them in age gets its address in cycle N after the load has written back. Five rounds: an older store X on the first half and a younger Y on the second with S on Y's half, the L1D on the first half and Y on the second with S on either half, a store buffer entry on the first half and Y on the second with S on Y's half, and Y on the first half and X on the second with S on Y's half. The first writeback must show the planned sources, and each round must raise a store-load request for the load by N+3
+   * - ``flush_cancel_candidate``
+     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3
+   * - ``flush_wait_s3``
+     - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round
    * - ``page_crossing``
      - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``
@@ -303,12 +309,13 @@ The testbench takes these readings where the specification leaves room.
 - A store address transferred in cycle A is known from cycle A+1, so a load that waits only for it is ready by A+2 and written back by A+7.
 - The ROB may answer a flush request in the cycle in which ``fr_valid`` rises.
 - The two passes of a line-crossing load are in consecutive cycles on its pipe, including after a reissue, so a load written back in cycle W searched its first half in W-4 and its second half in W-3.
-- A line-crossing load keeps one forward source. A store between the resolving store and the load that shares any byte with the load and was known at the load's search exempts the load, although it may cover only one half.
 - A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
 - The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
 
 Known issues among the tests
 ----------------------------
+
+Tests that fail because the design does not meet the specification yet are listed in :doc:`known_issues`. The table below holds the others.
 
 .. list-table::
    :header-rows: 1

@@ -87,6 +87,7 @@ package tb_pkg;
   int pct_flush_regen = 50;
   int pct_flush_head = 25;
   int fr_delay_max = 4;
+  bit fr_hold = 0;
   int flush_at = -1;
   bit flush_drop;
   int last_flush_cyc = -1;

@@ -370,11 +370,17 @@ module tb_rob
     return 0;
   endfunction
 
-  // the address of store st came after load l searched a byte they share, and no store between them
-  // that l could have forwarded from was known by then
+  function automatic bit second_half(int l, int i);
+    return op_crosses(l) && (byte_pa(l, i) >>> LINE_OFF_W) != first_line(l);
+  endfunction
+
+  // the address of store st came after load l searched a byte they share, and l did not forward from
+  // a store between them. A line-crossing load keeps the older source of its two halves, so a store
+  // between them exempts it only when each half had such a store known at its search.
   function automatic bit resolved_past(int st, int l);
     int n = nbytes(prog[slot(l)].size);
     bit late = 0;
+    bit [1:0] exempt = op_crosses(l) ? 2'b00 : 2'b10;
     if (!prog[slot(st)].addr_sent || prog[slot(st)].fault || !lines_meet(st, l)) return 0;
     for (int i = 0; i < n && !late; i++)
       if (prog[slot(st)].t_addr >= search_cycle(l, i) && shares_byte(st, l, i)) late = 1;
@@ -382,9 +388,9 @@ module tb_rob
     for (int x = st + 1; x < l; x++) begin
       if (!prog[slot(x)].is_store || prog[slot(x)].fault || !lines_meet(x, l)) continue;
       for (int i = 0; i < n; i++)
-        if (prog[slot(x)].t_addr < search_cycle(l, i) && shares_byte(x, l, i)) return 0;
+        if (prog[slot(x)].t_addr < search_cycle(l, i) && shares_byte(x, l, i)) exempt[second_half(l, i)] = 1'b1;
     end
-    return 1;
+    return exempt != 2'b11;
   endfunction
 
   function automatic void check_not_passed(int l);
@@ -577,7 +583,7 @@ module tb_rob
     end
   endtask
 
-  // a request is answered 0 to fr_delay_max cycles after it is first seen
+  // a request is answered 0 to fr_delay_max cycles after it is first seen, or once fr_hold is cleared
   function automatic void watch_request();
     if (!fr_valid) begin
       fr_seen = 0;
@@ -780,7 +786,7 @@ module tb_rob
       fl_kind = FLUSH_EXC;
       return;
     end
-    if (fr_seen && cyc >= fr_due) begin
+    if (fr_seen && cyc >= fr_due && !fr_hold) begin
       int v = -1;
       for (int s = first; s < disp_seq; s++) if (prog[slot(s)].rob == fr_pos) v = s;
       if (v < 0 || prog[slot(v)].is_store) begin

@@ -82,6 +82,7 @@
     flush_at = -1;
     flush_drop = 0;
     fr_delay_max = 4;
+    fr_hold = 0;
     addr_delay_min = 1;
     addr_delay_max = 1;
     data_delay_min = 1;
