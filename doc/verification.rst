@@ -24,7 +24,7 @@ Testbench
    * - L1D
      - ``tb_l1d``
      - L1D load ports, fill, store lanes, atomic port
-     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts. Each store lane stalls on its own random draw, and ``l1st1_ready`` is raised only with ``l1st0_ready``
+     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts.
    * - Coherence source
      - ``tb_coh``
      - ``coh``
@@ -56,12 +56,17 @@ The reference model is a memory image written in program order at commit. Every 
 
 An op that completes with an exception is not committed. When it reaches the ROB head its cause is checked and the ROB flushes from its position. The expected cause is the injected one for an address generation fault and 5 for a load that touches an error line, in that order of priority. Line-crossing accesses execute and take no exception. The op then leaves the program and the younger ops are dispatched again.
 
-Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. A directed test can hold the answer back. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
+Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
 
 Remote writes
 ~~~~~~~~~~~~~
 
 Each byte of a remote line holds its initial image value XOR the version number of the line, which starts at 0. An invalidation of a remote line raises the version by one, up to 255, and rewrites the whole line in the L1D model at the end of the transfer cycle, so requests accepted in that cycle read the old version and later ones miss. An eviction leaves the value. A load of a remote line is not compared with the image, since its value depends on when it performed. Its bytes must decode to one version, no newer than the line's current version and no older than the version at its dispatch, and for each byte address the versions that committed loads return must never decrease in program order. Directed tests can also name one doubleword of any line and a new value for it, written with the next invalidation of that line.
+
+Store lanes
+~~~~~~~~~~~
+
+Each store lane of the L1D model stalls on its own random draw, and ``l1st1_ready`` is raised only in a cycle in which ``l1st0_ready`` is raised. The scoreboard and the port checker count a transfer on either lane from that lane's own valid and ready. The port checker also covers both lanes valid while lane 0 is held.
 
 Checks
 ------
@@ -295,7 +300,7 @@ Measurements
 Cover points
 ------------
 
-The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, both lanes valid with lane 0 held, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, and a flush that removes every entry. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
+The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, and a flush that removes every entry. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
 
 Readings of the specification
 -----------------------------
