@@ -63,10 +63,12 @@ Remote writes
 
 Each byte of a remote line holds its initial image value XOR the version number of the line, which starts at 0. An invalidation of a remote line raises the version by one, up to 255, and rewrites the whole line in the L1D model at the end of the transfer cycle, so requests accepted in that cycle read the old version and later ones miss. An eviction leaves the value. A load of a remote line is not compared with the image, since its value depends on when it performed. Its bytes must decode to one version, no newer than the line's current version and no older than the version at its dispatch, and for each byte address the versions that committed loads return must never decrease in program order. Directed tests can also name one doubleword of any line and a new value for it, written with the next invalidation of that line.
 
-Store lanes
-~~~~~~~~~~~
+Store lanes and coalescing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each store lane of the L1D model stalls on its own random draw, and ``l1st1_ready`` is raised only in a cycle in which ``l1st0_ready`` is raised. The scoreboard and the port checker count a transfer on either lane from that lane's own valid and ready. The port checker also covers both lanes valid while lane 0 is held.
+
+The list of expected drains holds one element for each store buffer entry. While ``SB_COALESCE`` is 1 and COALESCE_DISABLE, as last written, is 0, a committed doubleword is merged into the youngest element of the same doubleword, unless a lane has shown that element in the commit cycle or earlier or an SQ op other than a store has committed after it. A write of CTRL applies to commits from the cycle after its transfer. The merged bytes replace the element's bytes, the element drains once with the union of both masks, and every store in it must drain no earlier than the second cycle after its own commit. The scoreboard counts merges and refused merges (the youngest element of the doubleword was closed). It also checks the room of the buffer from the list: never more than ``SB_ENTRIES`` elements, and ``cm_ready`` low when fewer than four are free. The port checker keeps its own count only while coalescing is off.
 
 Checks
 ------
@@ -144,7 +146,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
+Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. The coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -216,7 +218,15 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - ``flush_cancel_candidate``
      - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3
    * - ``flush_wait_s3``
-     - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round
+     - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round. Rounds 5 and 6 do the same with an 8-byte load at line offset 60 and a store of its first half, whose second pass is refused or misses in N+1, so the load goes to a wait in S3 in N+3. Its request must be output by N+4
+   * - ``coalesce_pair``
+     - with two filler entries held on the lanes, stores of one doubleword commit one per cycle: two words, a doubleword then a halfword inside it, three stores, a byte then a store of another doubleword then a doubleword over the byte, and a line-crossing doubleword over two words, whose halves merge into two entries. A last round commits two stores back to back into an empty buffer with the lanes free. The lane transfers must match the merged entries
+   * - ``coalesce_draining``
+     - a word store's entry is shown on lane 0, or on lane 1 behind a filler, while both lanes are held, and a store of the same doubleword then commits. It must drain as an entry of its own
+   * - ``coalesce_toggle``
+     - COALESCE_DISABLE is written in the commit cycle of the first or of the second of two word stores of one doubleword committed back to back, turning merging on or off. A write in the first commit's cycle decides the second store, and one in the second commit's cycle does not. Then 3,000 random ops on two lines run while the bit is written with a random value every 20 to 120 cycles
+   * - ``coalesce_forward``
+     - two stores of one doubleword (two words, or a doubleword and a halfword inside it) merge and stay on the held lane 0. Every load inside the doubleword, of each size and alignment, on either pipe, must forward from the merged entry in 4 cycles
    * - ``page_crossing``
      - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``
@@ -251,6 +261,10 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - 4,000 non-aliasing ops with every access hitting
    * - ``rand_*_spec``
      - the same programs in speculative mode. Except ``rand_nonalias_spec`` they add the page-boundary lines and late store addresses, and except ``rand_basic_spec`` and ``rand_nonalias_spec`` two remote lines that take 15% of the loads
+   * - ``rand_coalesce_spec``
+     - ``rand_mixed_spec`` with merging on. At least one merge must occur
+   * - ``rand_coalesce_dense_spec``
+     - 3,000 ops on two lines, 65% stores, 10% misaligned and 0.8% line-crossing accesses, late store addresses, flushes in 0.8% of cycles and lane 0 stalled in 30 to 70% of cycles, with merging on
    * - ``rand_remote_spec``
      - 2,500 ops on 3 to 6 lines and two remote lines that take half of the loads, an invalidation or eviction in 6% of cycles (half of them on remote lines), late store addresses, a flush in 0.4% of cycles and flush requests answered 0 to 6 cycles late. At least 10 remote writes and 500 remote loads must occur
    * - ``spike_list``, ``spike_memmove``, ``spike_mixed``, ``spike_recurse``
@@ -316,6 +330,7 @@ The testbench takes these readings where the specification leaves room.
 - The two passes of a line-crossing load are in consecutive cycles on its pipe, including after a reissue, so a load written back in cycle W searched its first half in W-4 and its second half in W-3.
 - A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
 - The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
+- Until the specification gives the merge rules of the store buffer, the testbench merges as described under Store lanes and coalescing: into the youngest entry of the doubleword, two stores committed in one cycle included, and never into an entry that a lane has shown or that a fence or atomic has closed.
 
 Known issues among the tests
 ----------------------------
@@ -345,7 +360,7 @@ These tests belong to parts that are not built and stand here as the plan for th
    * - LR, SC, AMOs and fences
      - the atomic port model with reservations, SC failing after an invalidation, AMO and SC at the ROB head with the flush rule, LR acquire, fences with every predecessor and successor set, the acquire flush request, the ``fence w,r`` store-buffering litmus on two harts driven by the coherence source, and a load after an acquire seeing a version no older than the one current when the acquire completed
    * - coalescing
-     - a drain check that accepts merged entries, random programs with COALESCE_DISABLE = 0
+     - a merge refused because a fence or an atomic committed between the two stores, which needs fences in the testbench
    * - control changes
      - a CTRL write in the middle of traffic, which applies to loads entering S1 after it
 

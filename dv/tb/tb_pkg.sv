@@ -187,6 +187,8 @@ package tb_pkg;
   int st_fast_fwd = 0;
   int st_coh = 0;
   int st_drain_pairs = 0;
+  int st_merges = 0;
+  int st_merges_refused = 0;
   int st_lane1_held = 0;
   int st_conflicts = 0;
   int st_nomshr = 0;
@@ -321,13 +323,15 @@ package tb_pkg;
     st_remote_writes++;
   endfunction
 
-  // expected drain stream
+  // expected drain stream, one element per store buffer entry
   typedef struct {
     longint dw;
     bit [7:0] mask;
     bit [63:0] data;
     int seq;
     int part;
+    int id;
+    bit closed;
   } drain_t;
   drain_t drain_q[$];
 

@@ -177,6 +177,7 @@ module tb_rob
     disp_seq = 0;
     ret_seq = 0;
     drain_q.delete();
+    merged.delete();
     track_q.delete();
     expect_q.delete();
     sa_watch.delete();
@@ -347,9 +348,92 @@ module tb_rob
       fail($sformatf("lane %0d drained a doubleword of %s in cycle %0d, committed in cycle %0d", lane,
                      op_text(e.seq), cyc, prog[slot(e.seq)].t_commit));
     prog[slot(e.seq)].t_drain[e.part] = cyc;
+    take_merged(lane, e.id);
+  endtask
+
+  // store buffer coalescing
+  typedef struct {
+    int id;
+    int seq;
+    int part;
+  } merge_t;
+  merge_t merged[$];
+  int entry_ids = 0;
+
+  function automatic bit coalescing();
+    return SB_COALESCE != 0 && !ctrl_value[CTRL_COALESCE_DISABLE_BIT];
+  endfunction
+
+  // the youngest entry of the doubleword takes the new one, unless a lane has shown it or a fence
+  // or atomic committed after it
+  function automatic int merge_target(int k);
+    for (int j = k - 1; j >= 0; j--)
+      if (drain_q[j].dw == drain_q[k].dw) begin
+        if (!drain_q[j].closed) return j;
+        st_merges_refused++;
+        return -1;
+      end
+    return -1;
+  endfunction
+
+  // the store's own entries are the last ones of the drain stream, and other SQ ops close every entry
+  function automatic void place_store(int s);
+    bit [15:0] op = op_word(s);
+    int k = drain_q.size() - prog[slot(s)].n_parts;
+    if (op[2:0] != KIND_STORE) begin
+      sb_barrier();
+      return;
+    end
+    while (k < drain_q.size()) begin
+      int j;
+      drain_q[k].id = entry_ids++;
+      j = coalescing() ? merge_target(k) : -1;
+      if (j < 0) begin
+        k++;
+        continue;
+      end
+      for (int i = 0; i < 8; i++)
+        if (drain_q[k].mask[i]) begin
+          drain_q[j].mask[i] = 1'b1;
+          drain_q[j].data[8*i+:8] = drain_q[k].data[8*i+:8];
+        end
+      merged.push_back('{drain_q[j].id, drain_q[k].seq, drain_q[k].part});
+      drain_q.delete(k);
+      st_merges++;
+    end
+  endfunction
+
+  function automatic void sb_barrier();
+    foreach (drain_q[j]) drain_q[j].closed = 1'b1;
+  endfunction
+
+  task automatic take_merged(int lane, int id);
+    int m = 0;
+    while (m < merged.size()) begin
+      int s = merged[m].seq;
+      if (merged[m].id != id) begin
+        m++;
+        continue;
+      end
+      if (cyc < prog[slot(s)].t_commit + 2)
+        fail($sformatf("lane %0d drained a merged doubleword of %s in cycle %0d, committed in cycle %0d", lane,
+                       op_text(s), cyc, prog[slot(s)].t_commit));
+      prog[slot(s)].t_drain[merged[m].part] = cyc;
+      merged.delete(m);
+    end
+  endtask
+
+  // entries counted as the drain stream holds them, merged ones once
+  task automatic check_sb_room();
+    if (drain_q.size() > SB_ENTRIES)
+      fail($sformatf("%0d store buffer entries in use, the buffer has %0d", drain_q.size(), SB_ENTRIES));
+    if (cm_ready && SB_ENTRIES - drain_q.size() < 4)
+      fail($sformatf("cm_ready high with %0d store buffer entries free", SB_ENTRIES - drain_q.size()));
   endtask
 
   task automatic sample_drain();
+    if (l1st0_valid && drain_q.size() > 0) drain_q[0].closed = 1'b1;
+    if (l1st1_valid && drain_q.size() > 1) drain_q[1].closed = 1'b1;
     if (l1st1_valid && l1st1_ready && !(l1st0_valid && l1st0_ready))
       fail("lane 1 transferred without lane 0");
     if (l1st0_valid && l1st0_ready) take_drain(0, l1st0_addr, l1st0_data, l1st0_mask);
@@ -455,6 +539,7 @@ module tb_rob
       lq_seq[prog[slot(s)].idx] = -1;
     end
     prog[slot(s)].t_commit = cyc;
+    if (prog[slot(s)].is_store) place_store(s);
     ret_seq++;
     last_progress = cyc;
   endtask
@@ -733,6 +818,7 @@ module tb_rob
   always @(posedge clk) begin
     if (!rst_n) reset_state();
     else begin
+      check_sb_room();
       sample_addresses();
       sample_results();
       check_flush_deadline();

@@ -1,6 +1,8 @@
   function automatic bit sb_test_owns(string name);
     case (name)
-      "flush_crossing_source", "flush_cancel_candidate", "flush_wait_s3": return 1;
+      "flush_crossing_source", "flush_cancel_candidate", "flush_wait_s3", "coalesce_pair", "coalesce_draining",
+          "coalesce_toggle", "coalesce_forward", "rand_coalesce_spec", "rand_coalesce_dense_spec":
+        return 1;
       default: return 0;
     endcase
   endfunction
@@ -14,6 +16,12 @@
       "flush_crossing_source": t_flush_crossing_source();
       "flush_cancel_candidate": t_flush_cancel_candidate();
       "flush_wait_s3": t_flush_wait_s3();
+      "coalesce_pair": t_coalesce_pair();
+      "coalesce_draining": t_coalesce_draining();
+      "coalesce_toggle": t_coalesce_toggle();
+      "coalesce_forward": t_coalesce_forward();
+      "rand_coalesce_spec": t_rand_coalesce(0);
+      "rand_coalesce_dense_spec": t_rand_coalesce(1);
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -157,60 +165,75 @@
   endtask
 
   // a load in S1 in the cycle N of an older store address goes to a wait in S3 (N+2) after a refused
-  // request or a miss, and stays a candidate of that store
+  // request or a miss, and stays a candidate of that store. In the last two rounds an 8-byte load at
+  // line offset 60 has its first pass in S1 in N, and its second half is refused or misses in N+1.
   task automatic t_flush_wait_s3();
     bit [31:0] count;
     make_pools(4, 0);
     all_present();
-    for (int round = 0; round < 4; round++) begin
-      int pipe = round % 2;
-      bit miss = round >= 2;
+    for (int round = 0; round < 6; round++) begin
+      int pipe = round < 4 ? round % 2 : 0;
+      bit miss = round == 2 || round == 3 || round == 5;
+      bit split = round >= 4;
+      longint line = line_pool[round % 4] + (split ? 1 : 0);
+      int limit = split ? 4 : 3;
       int st;
       int ld;
       int t;
       int n;
       int f;
       int w;
+      int req_cyc;
+      bit [PA_W-1:0] req_addr;
       bit found = 0;
       bit refused = 0;
 
       commit_limit = gen_seq;
-      st = push_store(at(round, 16), SIZE_DOUBLE, urand64());
-      ld = push_load(at(round, 16), SIZE_DOUBLE, 0);
+      if (!split) begin
+        st = push_store(at(round, 16), SIZE_DOUBLE, urand64());
+        ld = push_load(at(round, 16), SIZE_DOUBLE, 0);
+      end else begin
+        st = push_store(at(round % 4, 60), SIZE_WORD, urand64());
+        ld = push_load(at(round % 4, 60), SIZE_DOUBLE, 0);
+      end
       prog[slot(st)].addr_hold = 1;
       prog[slot(ld)].port = pipe;
       hold(ld);
       wait_disp(ld);
       while (!prog[slot(st)].data_sent) tick();
       tick(3);
-      if (miss) line_present[line_pool[round]] = 0;
+      line_present[line] = !miss;
 
-      // load address in N-1, store address and the load's S1 in N
+      // load address in N-1, store address and the load's first S1 in N
       let_addr(ld);
       t = cyc;
       tick();
       let_addr(st);
       n = cyc;
-      if (!miss) conflict_force[pipe] = 1;
+      if (!miss && !split) conflict_force[pipe] = 1;
       tick();
+      if (!miss && split) conflict_force[pipe] = 1;
+      if (prog[slot(ld)].t_addr != t || prog[slot(ld)].addr_pipe != pipe || prog[slot(st)].t_addr != n || t != n - 1)
+        fail($sformatf("setup: load address in %0d on la%0d and store address in %0d, planned %0d on la%0d and %0d",
+                       prog[slot(ld)].t_addr, prog[slot(ld)].addr_pipe, prog[slot(st)].t_addr, t, pipe, n));
       wait_request(ld, n);
       f = fr_first(ld, n, FLUSH_STORE_LOAD);
+      req_cyc = split ? n + 1 : n;
+      req_addr = split ? PA_W'(line <<< 6) : prog[slot(ld)].addr;
       foreach (req_log[i])
-        if (req_log[i].cyc == n && req_log[i].pipe == pipe && req_log[i].addr == prog[slot(ld)].addr) begin
+        if (req_log[i].cyc == req_cyc && req_log[i].pipe == pipe && req_log[i].addr == req_addr) begin
           found = 1;
           refused = !req_log[i].accepted;
         end
       w = wb_first(ld, t);
-      if (prog[slot(ld)].t_addr != t || prog[slot(ld)].addr_pipe != pipe || prog[slot(st)].t_addr != n || t != n - 1)
-        fail("setup: load and store addresses not sent in the planned cycles");
       if (!found || refused == miss)
-        fail($sformatf("setup: the load's S1 request in cycle %0d was not %s", n, miss ? "a miss" : "refused"));
-      if (w >= 0 && wb_log[w].cyc == t + 4) fail("setup: the load wrote back from its first pass");
-      $display("wait in S3: %s on pipe %0d, flush request %s", miss ? "miss" : "bank refusal", pipe,
-               f < 0 ? string'("none") : $sformatf("in N+%0d", f - n));
-      if (f < 0 || f > n + 3)
-        fail($sformatf("load sent to a wait in S3 in N+2 (%s) by the store address in N was not requested by N+3",
-                       miss ? "miss" : "bank refusal"));
+        fail($sformatf("setup: the load's request in cycle %0d was not %s", req_cyc, miss ? "a miss" : "refused"));
+      if (w >= 0 && wb_log[w].cyc == t + (split ? 5 : 4)) fail("setup: the load wrote back from its first pass");
+      $display("wait in S3: %s%s on pipe %0d, flush request %s", split ? "line-crossing load, " : "",
+               miss ? "miss" : "bank refusal", pipe, f < 0 ? string'("none") : $sformatf("in N+%0d", f - n));
+      if (f < 0 || f > n + limit)
+        fail($sformatf("%sload sent to a wait in S3 in N+%0d (%s) by the store address in N was not requested by N+%0d",
+                       split ? "line-crossing " : "", limit - 1, miss ? "miss" : "bank refusal", limit));
       commit_limit = NEVER;
       wait_idle();
       tick(2);
@@ -218,4 +241,253 @@
       if (count != 32'(round + 1))
         fail($sformatf("FLUSH_STORE_LOAD reads %0d after %0d rounds with one request each", count, round + 1));
     end
+  endtask
+
+  task automatic coalesce_write(bit on);
+    reg_write(REG_CTRL, (32'(conservative) << CTRL_CONSERVATIVE_BIT) | (32'(!on) << CTRL_COALESCE_DISABLE_BIT));
+  endtask
+
+  task automatic commit_through(int s);
+    commit_limit = s + 1;
+    wait_retired(s);
+  endtask
+
+  // two fillers of another line sit on the held lanes, so the entries behind them are never shown
+  task automatic fill_lanes();
+    int f0;
+    int f1;
+    lane_hold = 1;
+    f0 = push_store(at(3, 8 * urand(0, 3)), SIZE_DOUBLE, urand64());
+    f1 = push_store(at(3, 32 + 8 * urand(0, 3)), SIZE_DOUBLE, urand64());
+    commit_through(f1);
+    tick(3);
+    if (drain_q.size() < 2 || !drain_q[0].closed || !drain_q[1].closed) fail("setup: fillers not shown on both lanes");
+  endtask
+
+  function automatic void expect_entries(int n, int merges_before, int merges, string what);
+    if (drain_q.size() != n || st_merges - merges_before != merges)
+      fail($sformatf("setup: %s, the reference holds %0d entries after %0d merges, planned %0d and %0d", what,
+                     drain_q.size(), st_merges - merges_before, n, merges));
+  endfunction
+
+  // stores of one doubleword, each committed alone and back to back
+  task automatic t_coalesce_pair();
+    string what[6] = '{"two words", "doubleword then halfword", "byte, another doubleword, then doubleword",
+                       "three stores", "line-crossing doubleword over two words", "empty buffer, no fillers"};
+    make_pools(4, 0);
+    all_present();
+    line_present[line_pool[0]+1] = 1;
+    coalesce_write(1);
+    for (int round = 0; round < 6; round++) begin
+      int stores[$];
+      int merges_start = st_merges;
+      int fillers = round == 5 ? 0 : 2;
+      commit_limit = gen_seq;
+      if (fillers > 0) fill_lanes();
+      case (round)
+        0: begin
+          stores.push_back(push_store(at(0, 0), SIZE_WORD, urand64()));
+          stores.push_back(push_store(at(0, 4), SIZE_WORD, urand64()));
+        end
+        1: begin
+          stores.push_back(push_store(at(0, 8), SIZE_DOUBLE, urand64()));
+          stores.push_back(push_store(at(0, 10), SIZE_HALF, urand64()));
+        end
+        2: begin
+          stores.push_back(push_store(at(0, 23), SIZE_BYTE, urand64()));
+          stores.push_back(push_store(at(0, 32), SIZE_DOUBLE, urand64()));
+          stores.push_back(push_store(at(0, 16), SIZE_DOUBLE, urand64()));
+        end
+        3: begin
+          stores.push_back(push_store(at(0, 40), SIZE_HALF, urand64()));
+          stores.push_back(push_store(at(0, 44), SIZE_WORD, urand64()));
+          stores.push_back(push_store(at(0, 41), SIZE_BYTE, urand64()));
+        end
+        4: begin
+          stores.push_back(push_store(at(0, 60), SIZE_WORD, urand64()));
+          stores.push_back(push_store(at(0, 64), SIZE_WORD, urand64()));
+          stores.push_back(push_store(at(0, 60), SIZE_DOUBLE, urand64()));
+        end
+        default: begin
+          stores.push_back(push_store(at(1, 0), SIZE_WORD, urand64()));
+          stores.push_back(push_store(at(1, 4), SIZE_HALF, urand64()));
+        end
+      endcase
+      foreach (stores[i]) wait_done(stores[i]);
+      merges_start = st_merges;
+      foreach (stores[i]) commit_through(stores[i]);
+      for (int i = 1; i < stores.size(); i++)
+        if (prog[slot(stores[i])].t_commit != prog[slot(stores[i-1])].t_commit + 1)
+          fail($sformatf("setup: %s, commits not in consecutive cycles", what[round]));
+      case (round)
+        2: expect_entries(fillers + 2, merges_start, 1, what[round]);
+        4: expect_entries(fillers + 2, merges_start, 2, what[round]);
+        default: expect_entries(fillers + 1, merges_start, stores.size() - 1, what[round]);
+      endcase
+      tick(3);
+      lane_hold = 0;
+      commit_limit = NEVER;
+      wait_idle();
+      $display("coalesce: %s, %0d stores drained as %0d entries", what[round], stores.size(),
+               stores.size() - (st_merges - merges_start));
+    end
+  endtask
+
+  // the older entry is on a lane when the younger store commits
+  task automatic t_coalesce_draining();
+    make_pools(4, 0);
+    all_present();
+    coalesce_write(1);
+    for (int round = 0; round < 4; round++) begin
+      int lane = round % 2;
+      int a;
+      int b;
+      int merges_start;
+      commit_limit = gen_seq;
+      lane_hold = 1;
+      if (lane == 1) commit_through(push_store(at(3, 0), SIZE_DOUBLE, urand64()));
+      a = push_store(at(0, 8 * round), SIZE_WORD, urand64());
+      b = push_store(at(0, 8 * round + 2 * (round / 2)), round < 2 ? SIZE_WORD : SIZE_HALF, urand64());
+      commit_through(a);
+      tick(3);
+      if (drain_q.size() != lane + 1 || !drain_q[lane].closed) fail($sformatf("setup: entry not shown on lane %0d", lane));
+      merges_start = st_merges;
+      commit_through(b);
+      expect_entries(lane + 2, merges_start, 0, "store behind an entry on a lane");
+      tick(3);
+      lane_hold = 0;
+      commit_limit = NEVER;
+      wait_idle();
+      $display("coalesce: entry on lane %0d took no merge", lane);
+    end
+    if (st_merges_refused < 4) fail($sformatf("only %0d merges refused", st_merges_refused));
+  endtask
+
+  // COALESCE_DISABLE written in the cycle of the first or of the second of two commits
+  task automatic t_coalesce_toggle();
+    make_pools(4, 0);
+    all_present();
+    coalesce_write(1);
+    for (int round = 0; round < 8; round++) begin
+      bit on = round % 4 >= 2;
+      bit second = round % 2 == 1;
+      int a;
+      int b;
+      int merges_start;
+      int w;
+      commit_limit = gen_seq;
+      fill_lanes();
+      coalesce_write(!on);
+      a = push_store(at(0, 8 * (round % 8)), SIZE_WORD, urand64());
+      b = push_store(at(0, 8 * (round % 8) + 4), SIZE_WORD, urand64());
+      wait_done(a);
+      wait_done(b);
+      merges_start = st_merges;
+      if (!second) begin
+        commit_limit = a + 1;
+        w = cyc;
+        coalesce_write(on);
+        commit_through(b);
+      end else begin
+        commit_through(a);
+        commit_limit = b + 1;
+        w = cyc;
+        coalesce_write(on);
+        wait_retired(b);
+      end
+      if (ctrl_write_cyc != w || prog[slot(a + int'(second))].t_commit != w || prog[slot(b)].t_commit != prog[slot(a)].t_commit + 1)
+        fail("setup: write and commits not in the planned cycles");
+      expect_entries(on != second ? 3 : 4, merges_start, on != second ? 1 : 0, "write beside the commits");
+      $display("coalesce: merging turned %s in the cycle of the %s commit, %0d merge", on ? "on" : "off",
+               second ? "second" : "first", st_merges - merges_start);
+      tick(3);
+      lane_hold = 0;
+      commit_limit = NEVER;
+      wait_idle();
+    end
+
+    // toggled under random traffic
+    noisy();
+    make_pools(2, 0);
+    presence_random();
+    pct_load = 30;
+    gen_random = 1;
+    gen_target = st_loads + st_stores + 3000;
+    while (st_loads + st_stores < gen_target) begin
+      if (cyc > budget / 2) fail("random program with merging toggled did not finish");
+      tick(urand(20, 120));
+      coalesce_write(1'($urandom));
+    end
+    gen_random = 0;
+    $display("coalesce: %0d merges under random toggles", st_merges);
+  endtask
+
+  // loads served by a merged entry held on lane 0
+  task automatic t_coalesce_forward();
+    int fast = 0;
+    make_pools(4, 0);
+    all_present();
+    coalesce_write(1);
+    for (int round = 0; round < 4; round++) begin
+      int a;
+      int b;
+      int lds[$];
+      int merges_start = st_merges;
+      bit [PA_W-1:0] base = at(round, 8 * urand(0, 7));
+      commit_limit = gen_seq;
+      if (round < 2) begin
+        a = push_store(base, SIZE_WORD, urand64());
+        b = push_store(base + 4, SIZE_WORD, urand64());
+      end else begin
+        a = push_store(base, SIZE_DOUBLE, urand64());
+        b = push_store(base + PA_W'(2 * urand(0, 3)), SIZE_HALF, urand64());
+      end
+      for (int size = 0; size < 4; size++)
+        for (int off = 0; off < 8; off += nbytes(2'(size))) begin
+          int s = push_load(base + PA_W'(off), 2'(size), 1'($urandom));
+          prog[slot(s)].port = urand(0, 1);
+          hold(s);
+          lds.push_back(s);
+        end
+      lane_hold = 1;
+      wait_done(a);
+      wait_done(b);
+      commit_through(a);
+      commit_through(b);
+      tick(3);
+      expect_entries(1, merges_start, 1, "two stores into one entry");
+      foreach (lds[i]) let_addr(lds[i]);
+      foreach (lds[i]) wait_done(lds[i], 200);
+      foreach (lds[i]) begin
+        int s = lds[i];
+        if (!forwarded_in_time(s, prog[slot(s)].addr_pipe))
+          fail($sformatf("%0d-byte load at offset %0d of a merged entry written back in cycle %0d, address in cycle %0d, expected a forward in 4 cycles",
+                         nbytes(prog[slot(s)].size), prog[slot(s)].addr[2:0], prog[slot(s)].t_done, prog[slot(s)].t_addr));
+        fast++;
+      end
+      lane_hold = 0;
+      commit_limit = NEVER;
+      wait_idle();
+    end
+    $display("coalesce: %0d loads forwarded from merged entries in 4 cycles", fast);
+  endtask
+
+  task automatic t_rand_coalesce(int level);
+    coalesce_write(1);
+    if (level == 0) t_rand(1, 1);
+    else begin
+      noisy();
+      make_pools(2, 0);
+      presence_random();
+      next_pos = urand(0, 511);
+      pct_load = 35;
+      pct_misaligned = 10;
+      pml_cross = 8;
+      pml_flush = 8;
+      pct_late_store = 25;
+      pct_lane_stall = urand(30, 70);
+      run_random(3000);
+    end
+    $display("coalesce: %0d merges, %0d refused", st_merges, st_merges_refused);
+    if (st_merges == 0) fail("random program made no merge");
   endtask
