@@ -24,7 +24,7 @@ Testbench
    * - L1D
      - ``tb_l1d``
      - L1D load ports, fill, store lanes, atomic port
-     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts.
+     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts
    * - Coherence source
      - ``tb_coh``
      - ``coh``
@@ -248,7 +248,7 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - Test
      - Program
    * - ``rand_basic``
-     - 3,000 ops, random idle cycles on the dispatch, address, data and commit ports, independent backpressure on the two store lanes (lane 0 stalls in 0 to 40% of cycles, lane 1 in 0 to 50% more), misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
+     - 3,000 ops, random idle cycles on the dispatch, address, data and commit ports, independent backpressure on the two store lanes (lane 0 stalls in 0 to 40% of cycles, and lane 1 in 0 to 50% of the cycles in which lane 0 is ready), misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
    * - ``rand_mixed``
      - as ``rand_basic`` with 10% of accesses misaligned inside a line, 0.8% crossing a line, 0.6% address faults, 1% error-line loads, a random flush in 0.8% of cycles and an invalidation or eviction in 2%
    * - ``rand_flush``
