@@ -63,6 +63,13 @@ Remote writes
 
 Each byte of a remote line holds its initial image value XOR the version number of the line, which starts at 0. An invalidation of a remote line raises the version by one, up to 255, and rewrites the whole line in the L1D model at the end of the transfer cycle, so requests accepted in that cycle read the old version and later ones miss. An eviction leaves the value. A load of a remote line is not compared with the image, since its value depends on when it performed. Its bytes must decode to one version, no newer than the line's current version and no older than the version at its dispatch, and for each byte address the versions that committed loads return must never decrease in program order. Directed tests can also name one doubleword of any line and a new value for it, written with the next invalidation of that line.
 
+Store lanes and coalescing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each store lane of the L1D model stalls on its own random draw, and ``l1st1_ready`` is raised only in a cycle in which ``l1st0_ready`` is raised. The scoreboard and the port checker count a transfer on either lane from that lane's own valid and ready. The port checker also covers both lanes valid while lane 0 is held.
+
+The list of expected drains holds one element for each store buffer entry. While ``SB_COALESCE`` is 1 and COALESCE_DISABLE, as last written, is 0, a committed doubleword is merged into the youngest element of the same doubleword, unless a lane has shown that element in the commit cycle or earlier or an SQ op other than a store has committed after it. A write of CTRL applies to commits from the cycle after its transfer. The merged bytes replace the element's bytes, the element drains once with the union of both masks, and every store in it must drain no earlier than the second cycle after its own commit. The scoreboard counts merges and refused merges (the youngest element of the doubleword was closed). It also checks the room of the buffer from the list: never more than ``SB_ENTRIES`` elements, and ``cm_ready`` low when fewer than four are free. The port checker keeps its own count only while coalescing is off.
+
 Checks
 ------
 
@@ -80,7 +87,7 @@ Checks
    * - completion
      - names a live store, once per dispatch, after its address, after its data unless it takes an exception at its address, with data 0 when it has no exception
    * - drain stream
-     - each lane transfer equals the next expected doubleword (address, mask and masked data), lane 1 only with lane 0, no doubleword earlier than the second cycle after its commit, and none left over
+     - each lane transfer, counted from that lane's own valid and ready, equals the next expected doubleword (address, mask and masked data), lane 1 only with lane 0, no doubleword earlier than the second cycle after its commit, and none left over
    * - memory
      - at the end of a program the L1D image equals the reference image
    * - fixed latency
@@ -88,9 +95,9 @@ Checks
    * - S1 request
      - such a load without an overlapping store makes an L1D request of its own address and size in N+1
    * - store resolved past a load
-     - a store address transferred in cycle N passes a younger load when they share a byte that the load read in a pass whose S1 was in cycle N or earlier, and no store between them in program order that also shares a byte with the load had its address before that S1. The final S1 of a load written back in cycle W is W-3, and W-4 for the first half of a line-crossing load
+     - a store address transferred in cycle N passes a younger load when they share a byte that the load read in a pass whose S1 was in cycle N or earlier, and no store between them in program order that also shares a byte with the load had its address before that S1. For a line-crossing load each half needs such a store of its own, known at that half's S1, because the load records the older of its two forward sources. The final S1 of a load written back in cycle W is W-3, and W-4 for the first half of a line-crossing load
    * - flush request deadline
-     - when a store address of cycle N passes a load that is live and written back by N+3, ``fr_valid`` is high in N+3 with ``fr_rob`` at or older than the oldest such load. A line-crossing load whose first pass was in S1 in cycle N is written back in N+4, and the request must then name it or an older load in N+4
+     - when a store address of cycle N passes a load that is live and written back by N+3, ``fr_valid`` is high in N+3 with ``fr_rob`` at or older than the oldest such load, also when a flush between N and N+3 cancelled an earlier request. A line-crossing load whose first pass was in S1 in cycle N is written back in N+4, and the request must then name it or an older load in N+4
    * - committed loads
      - no load commits that a store address passed, whatever its value
    * - flush request
@@ -130,7 +137,7 @@ Checks
    * - L1D load ports
      - a response exactly two cycles after each accepted request and at no other time (a property of the L1D model)
    * - store lanes
-     - lane 0 keeps valid and payload until taken. Lane 1 keeps them while lane 0 is not taken, and its entry moves to lane 0 when lane 0 is taken alone. Lane 1 valid and taken only with lane 0
+     - lane 0 keeps valid and payload until taken. Lane 1 keeps them while lane 0 is not taken, and its entry moves to lane 0 when lane 0 is taken alone. Lane 1 valid and taken only with lane 0. ``l1st1_ready`` high only with ``l1st0_ready`` (a property of the L1D model)
    * - atomic port
      - valid and payload held until taken. The L1D model fails the test on any atomic request, since no atomic op is dispatched
    * - registers
@@ -139,7 +146,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
+Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. The coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -193,7 +200,7 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - ``flush_then_dispatch``
      - 30 flushes at the oldest, the youngest and random positions of a running program, with a group offered in the next cycle. When ``dp_ready`` is high then, the flushed op must be allocated again in that cycle
    * - ``drain_two_lanes``
-     - a store buffer filled while the lanes are held drains two entries in one cycle, and lane 1 is held for one cycle while lane 0 is taken
+     - a store buffer filled while the lanes are held drains two entries in one cycle, and lane 1 is held for one cycle while lane 0 is taken. Then 48 doubleword stores commit while lane 0 stalls in 30% of cycles and lane 1 in 50%, each on its own draw. The run must show two-lane drains, lane 1 held while lane 0 is taken, and both lanes held, and prints ``drain: random stalls`` with their counts
    * - ``fill_wake_many``
      - six loads wait for one fill. All must complete, the two oldest with S1 no later than 3 cycles after the fill, oldest first
    * - ``meet_data_in_s2``
@@ -206,6 +213,20 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - a store address comes in the S0 or the S1 cycle (N) of a younger load of its address, on either pipe, with the store data already present. Two more rounds use an 8-byte load at line offset 60 and a store address in the S1 cycle of its first pass, with the store in the first line or in the second. The load must either be named by a store-load request by N+3 (N+4 for the line-crossing load and a store in its first line) or have returned its committed value in its first writeback
    * - ``order_invalidate``
      - the younger of two loads of one remote line performs, an invalidation with a remote write (round 1), an eviction (round 2) or an invalidation with the loads on two doublewords of the line (round 3) follows, and the older load then performs. The younger load must be named by a load-load request and must commit the line's latest version
+   * - ``flush_crossing_source``
+     - an 8-byte load at line offset 60 takes its halves from different sources, and a byte store S between them in age gets its address in cycle N after the load has written back. Five rounds: an older store X on the first half and a younger Y on the second with S on Y's half, the L1D on the first half and Y on the second with S on either half, a store buffer entry on the first half and Y on the second with S on Y's half, and Y on the first half and X on the second with S on Y's half. The first writeback must show the planned sources, and each round must raise a store-load request for the load by N+3
+   * - ``flush_cancel_candidate``
+     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3
+   * - ``flush_wait_s3``
+     - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round. Rounds 5 and 6 do the same with an 8-byte load at line offset 60 and a store of its first half, whose second pass is refused or misses in N+1, so the load goes to a wait in S3 in N+3. Its request must be output by N+4
+   * - ``coalesce_pair``
+     - with two filler entries held on the lanes, stores of one doubleword commit one per cycle: two words, a doubleword then a halfword inside it, three stores, a byte then a store of another doubleword then a doubleword over the byte, and a line-crossing doubleword over two words, whose halves merge into two entries. A last round commits two stores back to back into an empty buffer with the lanes free. The lane transfers must match the merged entries
+   * - ``coalesce_draining``
+     - a word store's entry is shown on lane 0, or on lane 1 behind a filler, while both lanes are held, and a store of the same doubleword then commits. It must drain as an entry of its own
+   * - ``coalesce_toggle``
+     - COALESCE_DISABLE is written in the commit cycle of the first or of the second of two word stores of one doubleword committed back to back, turning merging on or off. A write in the first commit's cycle decides the second store, and one in the second commit's cycle does not. Then 3,000 random ops on two lines run while the bit is written with a random value every 20 to 120 cycles
+   * - ``coalesce_forward``
+     - two stores of one doubleword (two words, or a doubleword and a halfword inside it) merge and stay on the held lane 0. Every load inside the doubleword, of each size and alignment, on either pipe, must forward from the merged entry in 4 cycles
    * - ``page_crossing``
      - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``
@@ -227,7 +248,7 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - Test
      - Program
    * - ``rand_basic``
-     - 3,000 ops, random idle cycles on the dispatch, address, data and commit ports, store lane backpressure, misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
+     - 3,000 ops, random idle cycles on the dispatch, address, data and commit ports, independent backpressure on the two store lanes (lane 0 stalls in 0 to 40% of cycles, and lane 1 in 0 to 50% of the cycles in which lane 0 is ready), misses with 1 to 8 MSHRs and fills 3 to 60 cycles late, bank refusals, no flushes or faults
    * - ``rand_mixed``
      - as ``rand_basic`` with 10% of accesses misaligned inside a line, 0.8% crossing a line, 0.6% address faults, 1% error-line loads, a random flush in 0.8% of cycles and an invalidation or eviction in 2%
    * - ``rand_flush``
@@ -240,6 +261,10 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - 4,000 non-aliasing ops with every access hitting
    * - ``rand_*_spec``
      - the same programs in speculative mode. Except ``rand_nonalias_spec`` they add the page-boundary lines and late store addresses, and except ``rand_basic_spec`` and ``rand_nonalias_spec`` two remote lines that take 15% of the loads
+   * - ``rand_coalesce_spec``
+     - ``rand_mixed_spec`` with merging on. At least one merge must occur
+   * - ``rand_coalesce_dense_spec``
+     - 3,000 ops on two lines, 65% stores, 10% misaligned and 0.8% line-crossing accesses, late store addresses, flushes in 0.8% of cycles and lane 0 stalled in 30 to 70% of cycles, with merging on
    * - ``rand_remote_spec``
      - 2,500 ops on 3 to 6 lines and two remote lines that take half of the loads, an invalidation or eviction in 6% of cycles (half of them on remote lines), late store addresses, a flush in 0.4% of cycles and flush requests answered 0 to 6 cycles late. At least 10 remote writes and 500 remote loads must occur
    * - ``spike_list``, ``spike_memmove``, ``spike_mixed``, ``spike_recurse``
@@ -320,12 +345,14 @@ The testbench takes these readings where the specification leaves room.
 - A store address transferred in cycle A is known from cycle A+1, so a load that waits only for it is ready by A+2 and written back by A+7.
 - The ROB may answer a flush request in the cycle in which ``fr_valid`` rises.
 - The two passes of a line-crossing load are in consecutive cycles on its pipe, including after a reissue, so a load written back in cycle W searched its first half in W-4 and its second half in W-3.
-- A line-crossing load keeps one forward source. A store between the resolving store and the load that shares any byte with the load and was known at the load's search exempts the load, although it may cover only one half.
 - A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
 - The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
+- Until the specification gives the merge rules of the store buffer, the testbench merges as described under Store lanes and coalescing: into the youngest entry of the doubleword, two stores committed in one cycle included, and never into an entry that a lane has shown or that a fence or atomic has closed.
 
 Known issues among the tests
 ----------------------------
+
+Tests that fail because the design does not meet the specification yet are listed in :doc:`known_issues`. The table below holds the others.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +377,7 @@ These tests belong to parts that are not built and stand here as the plan for th
    * - LR, SC, AMOs and fences
      - the atomic port model with reservations, SC failing after an invalidation, AMO and SC at the ROB head with the flush rule, LR acquire, fences with every predecessor and successor set, the acquire flush request, the ``fence w,r`` store-buffering litmus on two harts driven by the coherence source, and a load after an acquire seeing a version no older than the one current when the acquire completed
    * - coalescing
-     - a drain check that accepts merged entries, random programs with COALESCE_DISABLE = 0
+     - a merge refused because a fence or an atomic committed between the two stores, which needs fences in the testbench
    * - control changes
      - a CTRL write in the middle of traffic, which applies to loads entering S1 after it
 
