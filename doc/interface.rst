@@ -394,7 +394,7 @@ One port for each load pipe.
      - 1, 4
      - the line of that MSHR has just been written into the array
 
-A request that is not accepted is a bank conflict, and the load replays. Each half of a line-crossing load is requested at its first byte with the size of the whole load, and the L1D ignores the bytes past the end of the line. The L1D has eight banks selected by address bits 5:3, and an access uses the bank of every doubleword it touches. When both pipes request one bank in one cycle, the L1D accepts pipe 0 and refuses pipe 1, so the oldest load, which is always on pipe 0, is never starved. A fill of tag T in cycle N means that a request accepted from cycle N+1 on hits the line unless the line has been invalidated or evicted since. A miss request reported with tag T is followed by exactly one fill of T. A store transferred on a store lane in cycle N is seen by every load request accepted from cycle N+1 on. The L1D allocates on a store, so a line written through a store lane is held afterwards and a later write of another hart to it is reported on the coherence port. When a store-lane write and a coherence transfer meet on one line in one cycle, the write is performed first and the invalidation follows. The L1D model must meet the same contract for invalidations (below).
+A request that is not accepted is a bank conflict, and the load replays. Each half of a line-crossing load is requested at its first byte with the size of the whole load, and the L1D ignores the bytes past the end of the line. The L1D has eight banks selected by address bits 5:3, and an access uses the bank of every doubleword it touches. When both pipes request one bank in one cycle, the L1D accepts pipe 0 and refuses pipe 1, so the oldest load, which is always on pipe 0, is never starved. A fill of tag T in cycle N means that a request accepted from cycle N+1 on hits the line unless the line has been invalidated or evicted since. A miss request reported with tag T is followed by exactly one fill of T. A store transferred on a store lane in cycle N is seen by every load request accepted from cycle N+1 on. The L1D accepts a store-lane transfer or an SC or AMO request only for a line that it holds exclusively, and every invalidation of another hart's copy that the write causes is transferred on that hart's coherence port no later than cycle N, so that the acquire check of either hart sees the other's write. The L1D allocates on a store, so a line written through a store lane is held afterwards and a later write of another hart to it is reported on the coherence port. When a store-lane write and a coherence transfer meet on one line in one cycle, the write is performed first and the invalidation follows. The L1D model must meet the same contract for invalidations (below).
 
 L1D store lanes
 ~~~~~~~~~~~~~~~
@@ -616,7 +616,7 @@ Every load that retires returns, byte by byte, the value of the youngest store o
      - the oldest such load, with ``fr_valid`` output no later than the op's completion. The check also counts the marks that an invalidation of the previous cycle is writing in the cycle of the check
      - 2
 
-A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. The one exception is a load whose S3 is in cycle N+2 for a store address transferred in cycle N, or in N+3 when it crosses a line and its first pass was in S1 in cycle N, and that goes to a wait there on the L1D response of that cycle (a miss, or a request that was refused): it is still a candidate of that store, and its flush request is output and counted in FLUSH_STORE_LOAD like any other, because the decision is taken from registered state before the L1D answers. A load whose address generation faulted is never a candidate. A line-crossing load records one forward source for both halves, which is the older of the two. A half that read the L1D or the store buffer counts as older than every SQ op, so a load of which either half did not forward from an SQ op is a candidate of every older store that overlaps either half. A store's completion is output no earlier than the flush request its address causes, so the ROB never retires the load before it sees the request.
+A load is marked when an invalidation or eviction of its line is transferred after the load passed S1, whether its data came from the L1D or from a store. The mark is set in the cycle after the transfer, so a load in S2 sees marks of transfers two or more cycles earlier. A load that waits to reissue is neither a store-load candidate nor marked, and entering the wait clears its mark. The one exception is a load whose S3 is in cycle N+2 for a store address transferred in cycle N, or in N+3 when it crosses a line and its first pass was in S1 in cycle N, and that goes to a wait there on the L1D response of that cycle (a miss, or a request that was refused): it is still a candidate of that store, and its flush request is output and counted in FLUSH_STORE_LOAD like any other, because the decision is taken from registered state before the L1D answers. A load whose address generation faulted is never a candidate. A line-crossing load records one forward source for both halves, which is the older of the two. A half that read the L1D or the store buffer counts as older than every SQ op, so a load of which either half did not forward from an SQ op is a candidate of every older store that overlaps either half. A store's completion is output no earlier than the flush request its address causes, with one exception: for a line-crossing load held to A3 the request can come one cycle after the store's completion. That request is never later than the load's own writeback, so in every case the ROB sees the request before it can retire the load.
 
 An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5.
 
