@@ -484,6 +484,14 @@ module chl_lsq (
   wire [LINE_OFF_W-1:0] sq_head0_end2;
   wire [LINE_W-1:0] sq_head1_line2;
   wire [LINE_OFF_W-1:0] sq_head1_end2;
+  wire [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
+  wire [SQ_WINDOW*LINE_W-1:0] sq_window_line;
+  wire [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
+  wire [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end;
+  wire [SQ_WINDOW-1:0] sq_window_split;
+  wire [SQ_WINDOW*DATA_W-1:0] sq_window_data;
+  wire [SQ_WINDOW*LINE_W-1:0] sq_window_line2;
+  wire [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end2;
   wire lp0_s0_bounce;
   wire lp0_s1_split;
   wire [LINE_W-1:0] lp0_s1_line2;
@@ -688,7 +696,15 @@ module chl_lsq (
       .cpl1_rob            (cpl1_rob),
       .cpl1_exc            (cpl1_exc),
       .cpl1_cause          (cpl1_cause),
-      .cpl1_data           (cpl1_data)
+      .cpl1_data           (cpl1_data),
+      .sq_window_kind      (sq_window_kind),
+      .sq_window_line      (sq_window_line),
+      .sq_window_start     (sq_window_start),
+      .sq_window_end       (sq_window_end),
+      .sq_window_split     (sq_window_split),
+      .sq_window_data      (sq_window_data),
+      .sq_window_line2     (sq_window_line2),
+      .sq_window_end2      (sq_window_end2)
   );
 
   chl_ldpipe #(
@@ -1120,7 +1136,15 @@ module chl_lsq (
       .reg_coalesce_disable(reg_coalesce_disable),
       .sb_valid            (sb_valid),
       .sb_empty            (sb_empty),
-      .sb_ev_stores        (sb_ev_stores)
+      .sb_ev_stores        (sb_ev_stores),
+      .sq_window_kind      (sq_window_kind),
+      .sq_window_line      (sq_window_line),
+      .sq_window_start     (sq_window_start),
+      .sq_window_end       (sq_window_end),
+      .sq_window_split     (sq_window_split),
+      .sq_window_data      (sq_window_data),
+      .sq_window_line2     (sq_window_line2),
+      .sq_window_end2      (sq_window_end2)
   );
 
   chl_regs #(

@@ -69,7 +69,15 @@ module chl_sb (
     reg_coalesce_disable,
     sb_valid,
     sb_empty,
-    sb_ev_stores
+    sb_ev_stores,
+    sq_window_kind,
+    sq_window_line,
+    sq_window_start,
+    sq_window_end,
+    sq_window_split,
+    sq_window_data,
+    sq_window_line2,
+    sq_window_end2
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -169,6 +177,16 @@ module chl_sb (
   output sb_empty;
   output [CNT2_W-1:0] sb_ev_stores;
 
+  // head window of the SQ
+  input [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
+  input [SQ_WINDOW*LINE_W-1:0] sq_window_line;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end;
+  input [SQ_WINDOW-1:0] sq_window_split;
+  input [SQ_WINDOW*DATA_W-1:0] sq_window_data;
+  input [SQ_WINDOW*LINE_W-1:0] sq_window_line2;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end2;
+
   localparam COUNT_W = SB_PTR_W;
   localparam STEP_W = 3;
   localparam SUM_W = SB_IDX_W + STEP_W;
@@ -184,6 +202,7 @@ module chl_sb (
   localparam [STEP_W-1:0] STEP_ONE = 1;
   localparam [STEP_W-1:0] STEP_TWO = 2;
   localparam [STEP_W-1:0] STEP_THREE = 3;
+  localparam [SB_ENTRIES-1:0] ENTRY_ONE = 1;
 
   function [SB_IDX_W-1:0] index_add;
     input [SB_IDX_W-1:0] index;
@@ -210,6 +229,14 @@ module chl_sb (
     end
   endfunction
 
+  function [DATA_W-1:0] byte_bits;
+    input [DW_BYTES-1:0] mask;
+    integer i;
+    begin
+      for (i = 0; i < DW_BYTES; i = i + 1) byte_bits[i*8+:8] = {8{mask[i]}};
+    end
+  endfunction
+
   function [SB_ENTRIES-1:0] highest_oh;
     input [SB_ENTRIES-1:0] request;
     reg above;
@@ -232,6 +259,15 @@ module chl_sb (
   reg [SB_ENTRIES*DATA_W-1:0] sb_data;
   reg [SB_ENTRIES*DW_BYTES-1:0] sb_mask;
 
+  reg [KIND_W-1:0] head0_kind;
+  reg [KIND_W-1:0] head1_kind;
+  reg head0_cross;
+  reg head1_cross;
+  reg [ENTRY_W-1:0] head0_first;
+  reg [ENTRY_W-1:0] head0_second;
+  reg [ENTRY_W-1:0] head1_first;
+  reg [ENTRY_W-1:0] head1_second;
+
   reg l1st0_valid;
   reg [DW_W-1:0] l1st0_addr;
   reg [DATA_W-1:0] l1st0_data;
@@ -244,110 +280,282 @@ module chl_sb (
   assign sb_cm_fire = cm_valid & cm_ready;
   assign sb_empty   = ~|sb_valid;
 
-  // inputs not used yet
+  // the head entries feed the bound checker, the rest is for atomics
   wire sb_unused_inputs = ^{
     cm_ld_cnt,
     rob_head,
-    sq_head0_op[OP_W-1:OP_KIND_LSB+KIND_W],
+    sq_head0_op,
     sq_head0_rob,
-    sq_head1_op[OP_W-1:OP_KIND_LSB+KIND_W],
+    sq_head0_line,
+    sq_head0_start,
+    sq_head0_end,
+    sq_head0_split,
+    sq_head0_data,
+    sq_head0_line2,
+    sq_head0_end2,
+    sq_head1_op,
     sq_head1_rob,
+    sq_head1_line,
+    sq_head1_start,
+    sq_head1_end,
+    sq_head1_split,
+    sq_head1_data,
+    sq_head1_line2,
+    sq_head1_end2,
     l1at_req_ready,
     l1at_rsp_valid,
     l1at_rsp_data,
     l1at_rsp_err,
-    l1at_rsp_sc_fail,
-    reg_coalesce_disable
+    l1at_rsp_sc_fail
   };
 
-  // retiring stores
-  wire [KIND_W-1:0] head0_kind = sq_head0_op[OP_KIND_LSB+:KIND_W];
-  wire [KIND_W-1:0] head1_kind = sq_head1_op[OP_KIND_LSB+:KIND_W];
-  wire store0 = sb_cm_fire & (cm_sq_cnt != 2'd0) & (head0_kind == KIND_STORE);
-  wire store1 = sb_cm_fire & (cm_sq_cnt == 2'd2) & (head1_kind == KIND_STORE);
+  // doubleword images of the head window
+  wire [SQ_WINDOW-1:0] window_cross;
+  wire [SQ_WINDOW*ENTRY_W-1:0] window_first;
+  wire [SQ_WINDOW*ENTRY_W-1:0] window_second;
 
-  // the last byte of a split store is in line2, and its doubleword follows the line's last one
-  wire [LINE_W-1:0] store0_last_line = sq_head0_split ? sq_head0_line2 : sq_head0_line;
-  wire [LINE_W-1:0] store1_last_line = sq_head1_split ? sq_head1_line2 : sq_head1_line;
-  wire [LINE_OFF_W-1:0] store0_last = sq_head0_split ? sq_head0_end2 : sq_head0_end;
-  wire [LINE_OFF_W-1:0] store1_last = sq_head1_split ? sq_head1_end2 : sq_head1_end;
+  genvar w;
+  generate
+    for (w = 0; w < SQ_WINDOW; w = w + 1) begin : g_window
+      wire [LINE_W-1:0] line = sq_window_line[w*LINE_W+:LINE_W];
+      wire [LINE_OFF_W-1:0] start = sq_window_start[w*LINE_OFF_W+:LINE_OFF_W];
+      wire split = sq_window_split[w];
+      wire [DATA_W-1:0] data = sq_window_data[w*DATA_W+:DATA_W];
 
-  wire [DW_IN_LINE_W-1:0] store0_first_dw = sq_head0_start[LINE_OFF_W-1:DW_OFF_W];
-  wire [DW_IN_LINE_W-1:0] store0_last_dw = store0_last[LINE_OFF_W-1:DW_OFF_W];
-  wire [DW_IN_LINE_W-1:0] store1_first_dw = sq_head1_start[LINE_OFF_W-1:DW_OFF_W];
-  wire [DW_IN_LINE_W-1:0] store1_last_dw = store1_last[LINE_OFF_W-1:DW_OFF_W];
-  wire [DW_OFF_W-1:0] store0_offset = sq_head0_start[DW_OFF_W-1:0];
-  wire [DW_OFF_W-1:0] store1_offset = sq_head1_start[DW_OFF_W-1:0];
-  wire store0_cross = store0 & (store0_first_dw != store0_last_dw);
-  wire store1_cross = store1 & (store1_first_dw != store1_last_dw);
+      // the last byte of a split store is in line2, and its doubleword follows the line's last one
+      wire [LINE_W-1:0] last_line = split ? sq_window_line2[w*LINE_W+:LINE_W] : line;
+      wire [LINE_OFF_W-1:0] last = split ? sq_window_end2[w*LINE_OFF_W+:LINE_OFF_W] :
+          sq_window_end[w*LINE_OFF_W+:LINE_OFF_W];
 
-  // the upper part shifts right by 8 - offset bytes, which is the negated offset
-  wire [DW_OFF_W-1:0] store0_rest = {DW_OFF_W{1'b0}} - store0_offset;
-  wire [DW_OFF_W-1:0] store1_rest = {DW_OFF_W{1'b0}} - store1_offset;
+      wire [DW_IN_LINE_W-1:0] first_dw = start[LINE_OFF_W-1:DW_OFF_W];
+      wire [DW_IN_LINE_W-1:0] last_dw = last[LINE_OFF_W-1:DW_OFF_W];
+      wire [DW_OFF_W-1:0] offset = start[DW_OFF_W-1:0];
+      wire crosses = first_dw != last_dw;
 
-  // byte masks
-  wire [DW_BYTES-1:0] store0_from = bytes_from(store0_offset);
-  wire [DW_BYTES-1:0] store0_through = bytes_through(store0_last[DW_OFF_W-1:0]);
-  wire [DW_BYTES-1:0] store1_from = bytes_from(store1_offset);
-  wire [DW_BYTES-1:0] store1_through = bytes_through(store1_last[DW_OFF_W-1:0]);
+      // the upper part shifts right by 8 - offset bytes, which is the negated offset
+      wire [DW_OFF_W-1:0] rest = {DW_OFF_W{1'b0}} - offset;
+      wire [DW_BYTES-1:0] from = bytes_from(offset);
+      wire [DW_BYTES-1:0] through = bytes_through(last[DW_OFF_W-1:0]);
 
-  // doubleword images
-  wire [ENTRY_W-1:0] image_a = {
-    sq_head0_line,
-    store0_first_dw,
-    sq_head0_data << {store0_offset, 3'b000},
-    store0_from & (store0_cross ? {DW_BYTES{1'b1}} : store0_through)
-  };
-  wire [ENTRY_W-1:0] image_b = {
-    store0_last_line, store0_last_dw, sq_head0_data >> {store0_rest, 3'b000}, store0_through
-  };
-  wire [ENTRY_W-1:0] image_c = {
-    sq_head1_line,
-    store1_first_dw,
-    sq_head1_data << {store1_offset, 3'b000},
-    store1_from & (store1_cross ? {DW_BYTES{1'b1}} : store1_through)
-  };
-  wire [ENTRY_W-1:0] image_d = {
-    store1_last_line, store1_last_dw, sq_head1_data >> {store1_rest, 3'b000}, store1_through
-  };
+      assign window_cross[w] = crosses;
+      assign window_first[w*ENTRY_W+:ENTRY_W] = {
+        line, first_dw, data << {offset, 3'b000}, from & (crosses ? {DW_BYTES{1'b1}} : through)
+      };
+      assign window_second[w*ENTRY_W+:ENTRY_W] = {
+        last_line, last_dw, data >> {rest, 3'b000}, through
+      };
+    end
+  endgenerate
 
-  // pack into consecutive slots from the tail
-  wire [ENTRY_W-1:0] slot0 = store0 ? image_a : image_c;
-  wire [ENTRY_W-1:0] slot1 = store0 ? (store0_cross ? image_b : image_c) : image_d;
-  wire [ENTRY_W-1:0] slot2 = store0_cross ? image_c : image_d;
-  wire [ENTRY_W-1:0] slot3 = image_d;
-  wire [STEP_W-1:0] write_count = {2'b00, store0} + {2'b00, store0_cross} +
-      {2'b00, store1} + {2'b00, store1_cross};
+  // staging
+  // The images of the next cycle's head entries are taken from the window, past the ops that commit
+  // in this cycle. A store has its address and data a cycle before it can commit, so the image is
+  // complete when it is used.
+  wire [CNT2_W-1:0] next0_slot = sb_cm_fire ? cm_sq_cnt : {CNT2_W{1'b0}};
+  wire [CNT2_W-1:0] next1_slot = next0_slot + 2'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head0_kind <= {KIND_W{1'b0}};
+      head1_kind <= {KIND_W{1'b0}};
+    end else begin
+      head0_kind <= sq_window_kind[next0_slot*KIND_W+:KIND_W];
+      head1_kind <= sq_window_kind[next1_slot*KIND_W+:KIND_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    head0_cross  <= window_cross[next0_slot];
+    head1_cross  <= window_cross[next1_slot];
+    head0_first  <= window_first[next0_slot*ENTRY_W+:ENTRY_W];
+    head0_second <= window_second[next0_slot*ENTRY_W+:ENTRY_W];
+    head1_first  <= window_first[next1_slot*ENTRY_W+:ENTRY_W];
+    head1_second <= window_second[next1_slot*ENTRY_W+:ENTRY_W];
+  end
+
+  // retiring ops
+  wire commit0 = sb_cm_fire & (cm_sq_cnt != 2'd0);
+  wire commit1 = sb_cm_fire & (cm_sq_cnt == 2'd2);
+  wire head0_store = head0_kind == KIND_STORE;
+  wire head1_store = head1_kind == KIND_STORE;
+  wire store0 = commit0 & head0_store;
+  wire store1 = commit1 & head1_store;
 
   assign sb_ev_stores = {1'b0, store0} + {1'b0, store1};
 
-  wire [SB_IDX_W-1:0] write_idx0 = sb_tail_idx;
+  // doublewords a and b of head 0, c and d of head 1
+  wire part_a = store0;
+  wire part_b = store0 & head0_cross;
+  wire part_c = store1;
+  wire part_d = store1 & head1_cross;
+
+  wire [SB_ENTRIES-1:0] target_a;
+  wire [SB_ENTRIES-1:0] target_b;
+  wire [SB_ENTRIES-1:0] target_c;
+  wire [SB_ENTRIES-1:0] target_d;
+
+  wire alloc_a = part_a & ~|target_a;
+  wire alloc_b = part_b & ~|target_b;
+  wire alloc_c = part_c & ~|target_c;
+  wire alloc_d = part_d & ~|target_d;
+
+  wire [STEP_W-1:0] write_count = {2'b00, alloc_a} + {2'b00, alloc_b} + {2'b00, alloc_c} +
+      {2'b00, alloc_d};
+  wire [1:0] offset_b = {1'b0, alloc_a};
+  wire [1:0] offset_c = offset_b + {1'b0, alloc_b};
+  wire [1:0] offset_d = offset_c + {1'b0, alloc_c};
+
+  // new entries in consecutive slots from the tail
+  reg [4*ENTRY_W-1:0] slot_image;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      slot_image[k*ENTRY_W+:ENTRY_W] = ({ENTRY_W{alloc_a & (k == 0)}} & head0_first) |
+          ({ENTRY_W{alloc_b & (offset_b == k[1:0])}} & head0_second) |
+          ({ENTRY_W{alloc_c & (offset_c == k[1:0])}} & head1_first) |
+          ({ENTRY_W{alloc_d & (offset_d == k[1:0])}} & head1_second);
+    end
+  end
+
   wire [SB_IDX_W-1:0] write_idx1 = index_add(sb_tail_idx, STEP_ONE);
   wire [SB_IDX_W-1:0] write_idx2 = index_add(sb_tail_idx, STEP_TWO);
   wire [SB_IDX_W-1:0] write_idx3 = index_add(sb_tail_idx, STEP_THREE);
+  wire [4*SB_ENTRIES-1:0] tail_oh = {
+    ENTRY_ONE << write_idx3,
+    ENTRY_ONE << write_idx2,
+    ENTRY_ONE << write_idx1,
+    ENTRY_ONE << sb_tail_idx
+  };
+  wire [SB_ENTRIES-1:0] write_any = (tail_oh[0+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd0}}) |
+      (tail_oh[SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd1}}) |
+      (tail_oh[2*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd2}}) |
+      (tail_oh[3*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd3}});
 
   // drain
   wire lane0_fire = l1st0_valid & l1st0_ready;
-  wire lane1_fire = lane0_fire & l1st1_valid & l1st1_ready;
+  wire lane1_fire = l1st1_valid & l1st1_ready;
   wire [STEP_W-1:0] drain_count = {2'b00, lane0_fire} + {2'b00, lane1_fire};
   wire [SB_IDX_W-1:0] head_idx1 = index_add(sb_head_idx, STEP_ONE);
   wire [SB_IDX_W-1:0] head_idx2 = index_add(sb_head_idx, STEP_TWO);
   wire [SB_IDX_W-1:0] head_idx3 = index_add(sb_head_idx, STEP_THREE);
+  wire [SB_ENTRIES-1:0] drain_oh = (lane0_fire ? ENTRY_ONE << sb_head_idx : {SB_ENTRIES{1'b0}}) |
+      (lane1_fire ? ENTRY_ONE << head_idx1 : {SB_ENTRIES{1'b0}});
 
   wire [COUNT_W-1:0] count_next = sb_count + {{(COUNT_W - STEP_W) {1'b0}}, write_count} -
       {{(COUNT_W - STEP_W) {1'b0}}, drain_count};
 
-  // one-hot entry selects
-  localparam [SB_ENTRIES-1:0] ENTRY_ONE = 1;
-  wire [SB_ENTRIES-1:0] write_oh0 = (write_count > 3'd0) ? ENTRY_ONE << write_idx0 : {SB_ENTRIES{1'b0}};
-  wire [SB_ENTRIES-1:0] write_oh1 = (write_count > 3'd1) ? ENTRY_ONE << write_idx1 : {SB_ENTRIES{1'b0}};
-  wire [SB_ENTRIES-1:0] write_oh2 = (write_count > 3'd2) ? ENTRY_ONE << write_idx2 : {SB_ENTRIES{1'b0}};
-  wire [SB_ENTRIES-1:0] write_oh3 = (write_count > 3'd3) ? ENTRY_ONE << write_idx3 : {SB_ENTRIES{1'b0}};
-  wire [SB_ENTRIES-1:0] drain_oh = (lane0_fire ? ENTRY_ONE << sb_head_idx : {SB_ENTRIES{1'b0}}) |
-      (lane1_fire ? ENTRY_ONE << head_idx1 : {SB_ENTRIES{1'b0}});
+  // coalescing
+  wire [SB_ENTRIES-1:0] merge_oh;
+  wire [SB_ENTRIES*DATA_W-1:0] merge_data;
+  wire [SB_ENTRIES*DW_BYTES-1:0] merge_mask;
+
+  generate
+    if (SB_COALESCE != 0) begin : g_coalesce
+      reg [SB_ENTRIES-1:0] sb_open;
+      wire [SB_ENTRIES-1:0] same_a;
+      wire [SB_ENTRIES-1:0] same_b;
+      wire [SB_ENTRIES-1:0] same_c;
+      wire [SB_ENTRIES-1:0] same_d;
+      wire [SB_ENTRIES-1:0] merge_first;
+      wire [SB_ENTRIES-1:0] merge_second;
+
+      // The four oldest entries take no merge, because the lanes load from them at the end of the
+      // cycle and a lane payload must not change while it waits.
+      wire [SB_ENTRIES-1:0] near_head = (ENTRY_ONE << sb_head_idx) | (ENTRY_ONE << head_idx1) |
+          (ENTRY_ONE << head_idx2) | (ENTRY_ONE << head_idx3);
+      wire [SB_ENTRIES-1:0] takes = sb_valid & sb_open & ~near_head &
+          {SB_ENTRIES{~reg_coalesce_disable}};
+
+      // an LR, SC, AMO or fence at the head closes every entry to merges
+      wire barrier1 = commit1 & ~head1_store;
+      wire barrier = (commit0 & ~head0_store) | barrier1;
+
+      // head 1 never merges past a barrier at head 0
+      assign target_a = takes & same_a;
+      assign target_b = takes & same_b;
+      assign target_c = takes & same_c & {SB_ENTRIES{head0_store}};
+      assign target_d = takes & same_d & {SB_ENTRIES{head0_store}};
+
+      // an entry stays open until a barrier commits or a newer entry of its doubleword is written
+      wire c_is_a = head1_first[ENTRY_W-1-:DW_W] == head0_first[ENTRY_W-1-:DW_W];
+      wire d_is_a = head1_second[ENTRY_W-1-:DW_W] == head0_first[ENTRY_W-1-:DW_W];
+      wire c_is_b = head1_first[ENTRY_W-1-:DW_W] == head0_second[ENTRY_W-1-:DW_W];
+      wire d_is_b = head1_second[ENTRY_W-1-:DW_W] == head0_second[ENTRY_W-1-:DW_W];
+      wire open_a = ~barrier1 & ~(alloc_c & c_is_a) & ~(alloc_d & d_is_a);
+      wire open_b = ~barrier1 & ~(alloc_c & c_is_b) & ~(alloc_d & d_is_b);
+      wire [SB_ENTRIES-1:0] superseded = ({SB_ENTRIES{alloc_a}} & same_a) |
+          ({SB_ENTRIES{alloc_b}} & same_b) | ({SB_ENTRIES{alloc_c}} & same_c) |
+          ({SB_ENTRIES{alloc_d}} & same_d);
+
+      reg [3:0] slot_open;
+      integer slot;
+      always @(*) begin
+        for (slot = 0; slot < 4; slot = slot + 1) begin
+          slot_open[slot] = (alloc_a & (slot == 0) & open_a) |
+              (alloc_b & (offset_b == slot[1:0]) & open_b) | (alloc_c & (offset_c == slot[1:0])) |
+              (alloc_d & (offset_d == slot[1:0]));
+        end
+      end
+
+      wire [SB_ENTRIES-1:0] written_open =
+          (tail_oh[0+:SB_ENTRIES] & {SB_ENTRIES{slot_open[0]}}) |
+          (tail_oh[SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{slot_open[1]}}) |
+          (tail_oh[2*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{slot_open[2]}}) |
+          (tail_oh[3*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{slot_open[3]}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sb_open <= {SB_ENTRIES{1'b0}};
+        end else begin
+          sb_open <= (sb_open & ~superseded & ~write_any & {SB_ENTRIES{~barrier}}) |
+              (written_open & write_any);
+        end
+      end
+
+      assign merge_first = ({SB_ENTRIES{part_a}} & target_a) | ({SB_ENTRIES{part_b}} & target_b);
+      assign merge_second = ({SB_ENTRIES{part_c}} & target_c) | ({SB_ENTRIES{part_d}} & target_d);
+      assign merge_oh = merge_first | merge_second;
+
+      genvar entry;
+      for (entry = 0; entry < SB_ENTRIES; entry = entry + 1) begin : g_merge
+        wire [DW_W-1:0] addr = sb_addr[entry*DW_W+:DW_W];
+        assign same_a[entry] = addr == head0_first[ENTRY_W-1-:DW_W];
+        assign same_b[entry] = addr == head0_second[ENTRY_W-1-:DW_W];
+        assign same_c[entry] = addr == head1_first[ENTRY_W-1-:DW_W];
+        assign same_d[entry] = addr == head1_second[ENTRY_W-1-:DW_W];
+
+        // bytes of head 1 go in last, as it is the younger store
+        wire [DATA_W-1:0] older_data = target_a[entry] ? head0_first[DW_BYTES+:DATA_W] :
+            head0_second[DW_BYTES+:DATA_W];
+        wire [DATA_W-1:0] younger_data = target_c[entry] ? head1_first[DW_BYTES+:DATA_W] :
+            head1_second[DW_BYTES+:DATA_W];
+        wire [DW_BYTES-1:0] older_mask = (target_a[entry] ? head0_first[DW_BYTES-1:0] :
+            head0_second[DW_BYTES-1:0]) & {DW_BYTES{merge_first[entry]}};
+        wire [DW_BYTES-1:0] younger_mask = (target_c[entry] ? head1_first[DW_BYTES-1:0] :
+            head1_second[DW_BYTES-1:0]) & {DW_BYTES{merge_second[entry]}};
+        wire [DATA_W-1:0] older_bits = byte_bits(older_mask & ~younger_mask);
+        wire [DATA_W-1:0] younger_bits = byte_bits(younger_mask);
+        wire [DATA_W-1:0] kept_bits = byte_bits(~(older_mask | younger_mask));
+
+        assign merge_data[entry*DATA_W+:DATA_W] = (sb_data[entry*DATA_W+:DATA_W] & kept_bits) |
+            (older_data & older_bits) | (younger_data & younger_bits);
+        assign merge_mask[entry*DW_BYTES+:DW_BYTES] = sb_mask[entry*DW_BYTES+:DW_BYTES] |
+            older_mask | younger_mask;
+      end
+    end else begin : g_plain
+      wire unused_disable = reg_coalesce_disable;
+
+      assign target_a   = {SB_ENTRIES{1'b0}};
+      assign target_b   = {SB_ENTRIES{1'b0}};
+      assign target_c   = {SB_ENTRIES{1'b0}};
+      assign target_d   = {SB_ENTRIES{1'b0}};
+      assign merge_oh   = {SB_ENTRIES{1'b0}};
+      assign merge_data = {SB_ENTRIES * DATA_W{1'b0}};
+      assign merge_mask = {SB_ENTRIES * DW_BYTES{1'b0}};
+    end
+  endgenerate
 
   // entry state
-  integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_valid <= {SB_ENTRIES{1'b0}};
@@ -356,7 +564,7 @@ module chl_sb (
       sb_count <= {COUNT_W{1'b0}};
       cm_ready <= 1'b0;
     end else begin
-      sb_valid <= (sb_valid & ~drain_oh) | write_oh0 | write_oh1 | write_oh2 | write_oh3;
+      sb_valid <= (sb_valid & ~drain_oh) | write_any;
       sb_head_idx <= index_add(sb_head_idx, drain_count);
       sb_tail_idx <= index_add(sb_tail_idx, write_count);
       sb_count <= count_next;
@@ -365,16 +573,23 @@ module chl_sb (
   end
 
   // entry payload
+  // A commit writes only free entries and merges only into valid ones, so the valid bit selects
+  // the source ahead of the late write and merge decisions.
+  integer e;
   always @(posedge clk) begin
     for (e = 0; e < SB_ENTRIES; e = e + 1) begin
-      if (write_oh0[e])
-        {sb_addr[e*DW_W+:DW_W], sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <= slot0;
-      if (write_oh1[e])
-        {sb_addr[e*DW_W+:DW_W], sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <= slot1;
-      if (write_oh2[e])
-        {sb_addr[e*DW_W+:DW_W], sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <= slot2;
-      if (write_oh3[e])
-        {sb_addr[e*DW_W+:DW_W], sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <= slot3;
+      if (sb_valid[e]) begin
+        if (merge_oh[e]) begin
+          sb_data[e*DATA_W+:DATA_W] <= merge_data[e*DATA_W+:DATA_W];
+          sb_mask[e*DW_BYTES+:DW_BYTES] <= merge_mask[e*DW_BYTES+:DW_BYTES];
+        end
+      end else if (write_any[e]) begin
+        {sb_addr[e*DW_W+:DW_W], sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <=
+            ({ENTRY_W{tail_oh[e]}} & slot_image[0+:ENTRY_W]) |
+            ({ENTRY_W{tail_oh[SB_ENTRIES+e]}} & slot_image[ENTRY_W+:ENTRY_W]) |
+            ({ENTRY_W{tail_oh[2*SB_ENTRIES+e]}} & slot_image[2*ENTRY_W+:ENTRY_W]) |
+            ({ENTRY_W{tail_oh[3*SB_ENTRIES+e]}} & slot_image[3*ENTRY_W+:ENTRY_W]);
+      end
     end
   end
 
@@ -401,8 +616,9 @@ module chl_sb (
   };
 
   // store lanes
-  // Both lanes reload from the buffer every cycle. An entry never changes while it is valid, so a held
-  // lane shows the same payload, and after a lane 0 transfer alone the lane 1 entry moves to lane 0.
+  // Both lanes reload from the buffer every cycle. Merges never reach the entries they load from, so
+  // a held lane shows the same payload, and after a lane 0 transfer alone the lane 1 entry moves to
+  // lane 0.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l1st0_valid <= 1'b0;
@@ -411,15 +627,15 @@ module chl_sb (
       case (drain_count)
         3'd0: begin
           l1st0_valid <= sb_valid[sb_head_idx];
-          l1st1_valid <= sb_valid[head_idx1];
+          l1st1_valid <= sb_valid[sb_head_idx] & sb_valid[head_idx1];
         end
         3'd1: begin
           l1st0_valid <= sb_valid[head_idx1];
-          l1st1_valid <= sb_valid[head_idx2];
+          l1st1_valid <= sb_valid[head_idx1] & sb_valid[head_idx2];
         end
         default: begin
           l1st0_valid <= sb_valid[head_idx2];
-          l1st1_valid <= sb_valid[head_idx3];
+          l1st1_valid <= sb_valid[head_idx2] & sb_valid[head_idx3];
         end
       endcase
     end

@@ -100,7 +100,15 @@ module chl_sq (
     cpl1_rob,
     cpl1_exc,
     cpl1_cause,
-    cpl1_data
+    cpl1_data,
+    sq_window_kind,
+    sq_window_line,
+    sq_window_start,
+    sq_window_end,
+    sq_window_split,
+    sq_window_data,
+    sq_window_line2,
+    sq_window_end2
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -233,6 +241,16 @@ module chl_sq (
   output cpl1_exc;
   output [CAUSE_W-1:0] cpl1_cause;
   output [DATA_W-1:0] cpl1_data;
+
+  // four entries from the head, for commit staging
+  output [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
+  output [SQ_WINDOW*LINE_W-1:0] sq_window_line;
+  output [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
+  output [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end;
+  output [SQ_WINDOW-1:0] sq_window_split;
+  output [SQ_WINDOW*DATA_W-1:0] sq_window_data;
+  output [SQ_WINDOW*LINE_W-1:0] sq_window_line2;
+  output [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end2;
 
   `include "chl_age.vh"
 
@@ -566,6 +584,38 @@ module chl_sq (
   assign sq_head1_data = sq_data[head1_idx*DATA_W+:DATA_W];
   assign sq_head1_line2 = sq_line2[head1_idx*LINE_W+:LINE_W];
   assign sq_head1_end2 = sq_end2[head1_idx*LINE_OFF_W+:LINE_OFF_W];
+
+  // head window
+  localparam integer WINDOW_ENTRIES = SQ_ENTRIES;
+  localparam [SQ_IDX_W:0] WINDOW_WRAP = WINDOW_ENTRIES[SQ_IDX_W:0];
+
+  function [SQ_IDX_W-1:0] window_index;
+    input [SQ_IDX_W-1:0] head;
+    input [SQ_IDX_W:0] step;
+    reg [SQ_IDX_W:0] sum;
+    begin
+      sum = {1'b0, head} + step;
+      if (sum >= WINDOW_WRAP) sum = sum - WINDOW_WRAP;
+      window_index = sum[SQ_IDX_W-1:0];
+    end
+  endfunction
+
+  genvar window;
+  generate
+    for (window = 0; window < SQ_WINDOW; window = window + 1) begin : g_window
+      localparam [SQ_IDX_W:0] STEP = window;
+      wire [SQ_IDX_W-1:0] idx = window_index(head0_idx, STEP);
+
+      assign sq_window_kind[window*KIND_W+:KIND_W] = sq_op[idx*OP_W+OP_KIND_LSB+:KIND_W];
+      assign sq_window_line[window*LINE_W+:LINE_W] = sq_line[idx*LINE_W+:LINE_W];
+      assign sq_window_start[window*LINE_OFF_W+:LINE_OFF_W] = sq_start[idx*LINE_OFF_W+:LINE_OFF_W];
+      assign sq_window_end[window*LINE_OFF_W+:LINE_OFF_W] = sq_end[idx*LINE_OFF_W+:LINE_OFF_W];
+      assign sq_window_split[window] = sq_split[idx];
+      assign sq_window_data[window*DATA_W+:DATA_W] = sq_data[idx*DATA_W+:DATA_W];
+      assign sq_window_line2[window*LINE_W+:LINE_W] = sq_line2[idx*LINE_W+:LINE_W];
+      assign sq_window_end2[window*LINE_OFF_W+:LINE_OFF_W] = sq_end2[idx*LINE_OFF_W+:LINE_OFF_W];
+    end
+  endgenerate
 
   // completion outputs
   wire cpl_first_killed = |(cpl_first_oh & sq_kill);

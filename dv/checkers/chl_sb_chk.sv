@@ -75,7 +75,13 @@ module chl_sb_chk (
     sb_count,
     sb_addr,
     sb_data,
-    sb_mask
+    sb_mask,
+    head0_cross,
+    head0_first,
+    head0_second,
+    head1_cross,
+    head1_first,
+    head1_second
 );
 
   parameter LQ_ENTRIES = 96;
@@ -170,8 +176,35 @@ module chl_sb_chk (
   input [SB_ENTRIES*DATA_W-1:0] sb_data;
   input [SB_ENTRIES*DW_BYTES-1:0] sb_mask;
 
+  // staged images of the two head entries
+  input head0_cross;
+  input [ENTRY_W-1:0] head0_first;
+  input [ENTRY_W-1:0] head0_second;
+  input head1_cross;
+  input [ENTRY_W-1:0] head1_first;
+  input [ENTRY_W-1:0] head1_second;
+
   function automatic logic [DATA_W-1:0] byte_enables(input logic [DW_BYTES-1:0] mask);
     for (int b = 0; b < DW_BYTES; b++) byte_enables[8*b+:8] = {8{mask[b]}};
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] masked(input logic [ENTRY_W-1:0] image);
+    return {
+      image[ENTRY_W-1-:DW_W], image[DW_BYTES+:DATA_W] & byte_enables(image[DW_BYTES-1:0]),
+      image[DW_BYTES-1:0]
+    };
+  endfunction
+
+  // bytes of a part written over an entry
+  function automatic logic [ENTRY_W-1:0] merge_part(input logic [ENTRY_W-1:0] entry,
+                                                    input logic [ENTRY_W-1:0] part);
+    merge_part = entry;
+    for (int b = 0; b < DW_BYTES; b++) begin
+      if (part[b]) begin
+        merge_part[b] = 1'b1;
+        merge_part[DW_BYTES+8*b+:8] = part[DW_BYTES+8*b+:8];
+      end
+    end
   endfunction
 
   function automatic int size_bytes(input logic [OP_W-1:0] op);
@@ -248,9 +281,8 @@ module chl_sb_chk (
   assign store1_last = store_end(sq_head1_start, sq_head1_op);
   wire store0_crosses = store0_last >= LINE_BYTES;
   wire store1_crosses = store1_last >= LINE_BYTES;
-  wire [2:0] store0_parts = store0 ? (store0_upper ? 3'd2 : 3'd1) : 3'd0;
-  wire [2:0] store1_parts = store1 ? (store1_upper ? 3'd2 : 3'd1) : 3'd0;
-  wire [2:0] write_parts = store0_parts + store1_parts;
+  wire barrier0 = sb_cm_fire && cm_sq_cnt >= 2'd1 && head0_kind != KIND_STORE;
+  wire barrier1 = sb_cm_fire && cm_sq_cnt == 2'd2 && head1_kind != KIND_STORE;
 
   wire [ENTRY_W-1:0] part_image[4];
   assign part_image[0] = store_part(
@@ -268,7 +300,7 @@ module chl_sb_chk (
 
   // drain
   wire lane0_fire = l1st0_valid && l1st0_ready;
-  wire lane1_fire = lane0_fire && l1st1_valid && l1st1_ready;
+  wire lane1_fire = l1st1_valid && l1st1_ready;
   wire [1:0] drain_count = 2'(lane0_fire) + 2'(lane1_fire);
   wire [ENTRY_W-1:0] lane0_payload = {
     l1st0_addr, l1st0_data & byte_enables(l1st0_mask), l1st0_mask
@@ -279,31 +311,78 @@ module chl_sb_chk (
   int head_next_idx;
   assign head_next_idx = (int'(sb_head_idx) + 1) % SB_ENTRIES;
 
-  wire [SB_PTR_W-1:0] occupancy = SB_PTR_W'($countones(sb_valid));
-  wire [SB_PTR_W-1:0] occupancy_next = occupancy + SB_PTR_W'(write_parts) - SB_PTR_W'(drain_count);
-
-  // expected doublewords in commit order, and the sequence number each entry was given
+  // expected doublewords in entry order, and the sequence number each entry was given
   logic [ENTRY_W-1:0] expected[DEPTH];
   int unsigned write_seq;
   int unsigned drain_seq;
   int unsigned entry_seq[SB_ENTRIES];
 
+  // entries numbered below this take no merge, as a barrier committed after them
+  int unsigned open_seq;
+
+  // the entries after this cycle's commit, by the coalescing rules
+  logic [ENTRY_W-1:0] expected_next[DEPTH];
+  int unsigned write_seq_next;
+  int unsigned open_seq_next;
+  int unsigned entry_seq_next[SB_ENTRIES];
+  logic [2:0] write_parts;
+  logic [2:0] merged_parts;
+
+  always_comb begin
+    logic [ENTRY_W-1:0] part;
+    logic present;
+    int unsigned youngest;
+    expected_next = expected;
+    entry_seq_next = entry_seq;
+    write_seq_next = write_seq;
+    open_seq_next = open_seq;
+    write_parts = '0;
+    merged_parts = '0;
+    for (int p = 0; p < 4; p++) begin
+      if (p == 2 && barrier0) open_seq_next = write_seq_next;
+      if ((p == 0 && store0) || (p == 1 && store0 && store0_upper) || (p == 2 && store1) ||
+          (p == 3 && store1 && store1_upper)) begin
+        part = part_image[p];
+
+        // youngest entry of the doubleword that was in the buffer at the start of the cycle
+        present = 1'b0;
+        youngest = 0;
+        for (int k = 1; k <= SB_ENTRIES; k++) begin
+          if (!present && k <= int'(write_seq - drain_seq) &&
+              expected[(write_seq-k)%DEPTH][ENTRY_W-1-:DW_W] == part[ENTRY_W-1-:DW_W]) begin
+            present  = 1'b1;
+            youngest = write_seq - k;
+          end
+        end
+
+        if (SB_COALESCE != 0 && !reg_coalesce_disable && present && youngest - drain_seq >= 4 &&
+            youngest >= open_seq_next) begin
+          expected_next[youngest%DEPTH] = merge_part(expected_next[youngest%DEPTH], part);
+          merged_parts++;
+        end else begin
+          expected_next[write_seq_next%DEPTH] = part;
+          entry_seq_next[(int'(sb_tail_idx)+int'(write_parts))%SB_ENTRIES] = write_seq_next;
+          write_seq_next++;
+          write_parts++;
+        end
+      end
+    end
+    if (barrier1) open_seq_next = write_seq_next;
+  end
+
+  wire [SB_PTR_W-1:0] occupancy = SB_PTR_W'($countones(sb_valid));
+  wire [SB_PTR_W-1:0] occupancy_next = occupancy + SB_PTR_W'(write_parts) - SB_PTR_W'(drain_count);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_seq <= 0;
       drain_seq <= 0;
+      open_seq  <= 0;
     end else begin
-      int slot;
-      slot = 0;
-      for (int p = 0; p < 4; p++) begin
-        if ((p == 0 && store0) || (p == 1 && store0 && store0_upper) ||
-            (p == 2 && store1) || (p == 3 && store1 && store1_upper)) begin
-          expected[(write_seq+slot)%DEPTH] <= part_image[p];
-          entry_seq[(int'(sb_tail_idx)+slot)%SB_ENTRIES] <= write_seq + slot;
-          slot++;
-        end
-      end
-      write_seq <= write_seq + 32'(write_parts);
+      expected  <= expected_next;
+      entry_seq <= entry_seq_next;
+      write_seq <= write_seq_next;
+      open_seq  <= open_seq_next;
       drain_seq <= drain_seq + 32'(drain_count);
     end
   end
@@ -405,6 +484,18 @@ module chl_sb_chk (
     int'(sq_head1_end) == (store1_crosses ? LINE_BYTES - 1 : store1_last) &&
     (!store1_crosses || int'(sq_head1_end2) == store1_last - LINE_BYTES))
   else $error("chl_sb: committed store in slot 1 has an empty or wrong-sized range or halves");
+
+  a_head0_image :
+  assert property (@(posedge clk) disable iff (!rst_n) store0 |->
+    head0_cross == store0_upper && masked(head0_first) == masked(part_image[0]) &&
+    (!store0_upper || masked(head0_second) == masked(part_image[1])))
+  else $error("chl_sb: staged image of head 0 differs from the SQ head entry");
+
+  a_head1_image :
+  assert property (@(posedge clk) disable iff (!rst_n) store1 |->
+    head1_cross == store1_upper && masked(head1_first) == masked(part_image[2]) &&
+    (!store1_upper || masked(head1_second) == masked(part_image[3])))
+  else $error("chl_sb: staged image of head 1 differs from the SQ head entry");
 
   a_ev_stores :
   assert property (@(posedge clk) disable iff (!rst_n) sb_ev_stores == 2'(store0) + 2'(store1))
@@ -516,6 +607,16 @@ module chl_sb_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
     store0 && sq_head0_split && store1 && sq_head1_split);
 
+  c_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) merged_parts != 0);
+
+  c_merge_both_stores :
+  cover property (@(posedge clk) disable iff (!rst_n) store0 && store1 && write_parts == 0);
+
+  c_merge_after_barrier :
+  cover property (@(posedge clk) disable iff (!rst_n) barrier0 && store1 && write_parts != 0 &&
+    occupancy > 4);
+
 endmodule
 
 bind chl_sb chl_sb_chk #(
@@ -601,5 +702,11 @@ bind chl_sb chl_sb_chk #(
     .sb_count(sb_count),
     .sb_addr(sb_addr),
     .sb_data(sb_data),
-    .sb_mask(sb_mask)
+    .sb_mask(sb_mask),
+    .head0_cross(head0_cross),
+    .head0_first(head0_first),
+    .head0_second(head0_second),
+    .head1_cross(head1_cross),
+    .head1_first(head1_first),
+    .head1_second(head1_second)
 );

@@ -14,17 +14,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'lq_fwd_*"
 // the predictor is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'reg_mdp_*"
 
-// atomics, fences and coalescing at the store buffer are not built yet
+// atomics and fences at the store buffer are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'l1at_*"
-lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'reg_coalesce_disable'*"
-lint_off -rule UNUSEDPARAM -file "*/chl_sb.v" -match "*'SB_COALESCE'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'sb_empty'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'rob_head'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_rob'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_op'*"
-
-// split stores are refused with an exception until line-crossing accesses are built
-lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_split'*"
 
 // the tail pointers are exported for the bound allocation checker only
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_tail'*"
