@@ -3,7 +3,7 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_SDC = syn/$(TOP).sdc
 SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
 SYNTH_PARAMS =
-SYNTH_PATHS = worst internal search pick lq_state rollback
+SYNTH_PATHS = worst internal search pick lq_state rollback commit
 
 # every report must hold its section, so that a renamed register or a refused run cannot pass
 .PHONY: synth

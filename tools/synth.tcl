@@ -55,5 +55,7 @@ report_checks -from [get_cells u_ldpipe*.lp_s1_*] \
 report_checks -from [get_cells u_lq.*] -to [get_cells u_replay.rp_lp*_s0_*] \
   > $out_dir/path_pick.txt
 report_checks -to [get_cells u_lq.g_entry*.state*] > $out_dir/path_lq_state.txt
+report_checks -to [get_cells {u_sb.head* u_sb.sb_addr* u_sb.sb_data* u_sb.sb_mask* u_sb.sb_valid*}] \
+  > $out_dir/path_commit.txt
 report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
   > $out_dir/path_rollback.txt
