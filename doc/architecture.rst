@@ -35,8 +35,8 @@ Units
      - readiness of every waiting load, the oldest-first reissue of two loads a cycle, the flush request
    * - Commit and store buffer
      - ``chl_sb``
-     - 16 doubleword entries of address, data and byte mask
-     - retires up to two SQ ops a cycle into the buffer and drains it in order through two L1D store lanes
+     - 16 doubleword entries of address, data, byte mask and open bit, the staged images of the two head entries
+     - retires up to two SQ ops a cycle into the buffer, merges stores of one doubleword, and drains it in order through two L1D store lanes
    * - Registers
      - ``chl_regs``
      - control and counters
@@ -136,7 +136,17 @@ A load that crosses a line runs two passes on its own pipe in consecutive cycles
 Commit and store buffer
 -----------------------
 
-The ROB commits up to two loads and two SQ ops a cycle. ``cm_ready`` is a register, high while at least four buffer entries are free. A retired store is split into one buffer entry for each doubleword it touches, with its data shifted into doubleword position and a byte mask. The buffer drains its head on lane 0 and the next entry on lane 1, in order and exactly once. Every buffered store is older than every load in the LQ, so an SQ match always takes precedence over a buffer match.
+The ROB commits up to two loads and two SQ ops a cycle. ``cm_ready`` is a register, high while at least four buffer entries are free. A retired store becomes one image for each doubleword it touches, which holds the doubleword address, the data shifted into doubleword position and a byte mask. Each buffer entry holds one image and an open bit.
+
+The images are built a cycle ahead of the commit. The SQ exports the four entries from its head, and the buffer builds the images of all four in every cycle. At the end of the cycle it registers the images of the two entries that will be at the head in the next cycle, chosen by the number of SQ ops that commit in this cycle. A store has its address and data at least a cycle before its commit, so the registered images are complete, and the SQ read and the shift stay out of the commit cycle. The commit cycle holds the merge compare, the allocation and the entry write.
+
+Doublewords that do not merge are written into consecutive entries from the tail, in commit order. A commit writes only free entries and merges only into valid ones, so the valid bit of an entry selects between the two sources ahead of the late write and merge decisions.
+
+With ``SB_COALESCE`` = 1 each of the four staged images is compared with the address of every entry. An entry takes a merge when it is valid and open, is not one of the four entries at the head, and CTRL.COALESCE_DISABLE is 0. The open bit is set when an entry is written, unless an LR, SC, AMO or fence commits after it in the same cycle. It is cleared when such an op commits or when a newer entry of the same doubleword is written. At most one entry of a doubleword is therefore open, and that entry is the youngest, so a merge needs no priority select. The four entries at the head are left out because the lanes reload from them at the end of every cycle, and a merge there would change a waiting lane's payload. The two stores of one cycle are compared only with the entries present at the start of the cycle, which keeps their own compare off the allocation path. When both merge into one entry, the bytes of the younger store are written last. ``SB_COALESCE`` = 0 builds none of this logic. The rules as seen at the ports are in :doc:`interface` (Coalescing).
+
+The buffer drains its head on lane 0 and the next entry on lane 1, in order and exactly once. Lane 1 is valid only while lane 0 is, and its transfer is counted from its own valid and ready. Both lanes reload from the buffer every cycle, which moves the lane 1 entry to lane 0 after a lane 0 transfer alone.
+
+Every buffered store is older than every load in the LQ, so an SQ match always takes precedence over a buffer match. A merge can change an entry between a load's S1 search and its S2 read only with bytes of a store that commits in the S1 cycle. That store is still in the load's SQ mask in S1, so it wins the search when it overlaps the load, and otherwise the bytes the load reads are unchanged.
 
 Flush
 -----
@@ -167,8 +177,8 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - L1D response of S3, flush request register
      - -186 ps
    * - commit into the store buffer
-     - SQ head pointer, store buffer data register
-     - -124 ps
+     - staged head image, store buffer mask register (the group includes the SQ head read into the staged images)
+     - +57 ps
    * - wake-up into the LQ state
      - ``sd_valid``, LQ entry state
      - -21 ps

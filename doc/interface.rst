@@ -345,7 +345,7 @@ Commit and ROB head
      - 9
      - position of the oldest unretired instruction
 
-``cm_ready`` is high when at least four store buffer entries are free (two stores of two doublewords each). A committed store must have completed without an exception. In cycle N of a commit transfer the retired stores are written into the store buffer, one entry for each doubleword a store touches, and their SQ entries and the retired LQ entries are freed. A commit and an allocation in the same cycle are both performed. The freed LQ entries count as free from cycle N+1 and the freed SQ entries from cycle N+2, because a load that searched the SQ in cycle N+1 may still read a committed entry in S2.
+``cm_ready`` is high when at least four store buffer entries are free (two stores of two doublewords each). A committed store must have completed without an exception. In cycle N of a commit transfer each doubleword that a retired store touches is written into a new store buffer entry or merged into an older one (see Coalescing), and the SQ entries and the retired LQ entries are freed. LR, SC, AMOs and fences write no entry. A commit and an allocation in the same cycle are both performed. The freed LQ entries count as free from cycle N+1 and the freed SQ entries from cycle N+2, because a load that searched the SQ in cycle N+1 may still read a committed entry in S2.
 
 L1D load ports
 ~~~~~~~~~~~~~~
@@ -421,7 +421,7 @@ L1D store lanes
      - 8
      - bytes to write
 
-The store buffer drains its head on lane 0 and the entry after it on lane 1. Each lane transfers in a cycle in which its own valid and ready are high. The L1D may raise ``l1st1_ready`` only in a cycle in which it also raises ``l1st0_ready``, and the unit raises ``l1st1_valid`` only while ``l1st0_valid`` is high, so lane 1 transfers only in a cycle in which lane 0 also transfers (a checker flags ``l1st1_ready`` high while ``l1st0_ready`` is low). While lane 0 is not taken both lanes keep their payloads. When lane 0 is taken alone, the entry that was on lane 1 moves to lane 0 in the next cycle and lane 1 shows the entry after it. A retired doubleword can be on a lane from the second cycle after its commit. Every committed doubleword is transferred exactly once, in commit order, and two lanes in one cycle are in order lane 0 then lane 1.
+The store buffer drains its head on lane 0 and the entry after it on lane 1. Each lane transfers in a cycle in which its own valid and ready are high. The L1D may raise ``l1st1_ready`` only in a cycle in which it also raises ``l1st0_ready``, and the unit raises ``l1st1_valid`` only while ``l1st0_valid`` is high, so lane 1 transfers only in a cycle in which lane 0 also transfers (a checker flags ``l1st1_ready`` high while ``l1st0_ready`` is low). While lane 0 is not taken both lanes keep their payloads. When lane 0 is taken alone, the entry that was on lane 1 moves to lane 0 in the next cycle and lane 1 shows the entry after it. A new entry can be on a lane from the second cycle after its commit. Every entry is transferred exactly once, in the order in which the entries were written, and two lanes in one cycle are in order lane 0 then lane 1. While nothing merges, this is one transfer for each committed doubleword, in commit order.
 
 L1D atomic port
 ~~~~~~~~~~~~~~~
@@ -592,7 +592,7 @@ Overlap means the same line address and at least one common byte. The search loo
 Ordering
 --------
 
-Every load that retires returns, byte by byte, the value of the youngest store older than it in program order, or of memory when there is none. Each retired store is written to the L1D exactly once, in program order. Loads of one hart to the same address appear to perform in program order, and FENCE, FENCE.TSO and the aq and rl bits of atomics order memory as RVWMO defines. The unit keeps these rules by executing loads early and asking for a flush when an early load may have seen a value that program order forbids.
+Every load that retires returns, byte by byte, the value of the youngest store older than it in program order, or of memory when there is none. Each retired store is written to the L1D exactly once and in program order, except that coalescing may merge it into an older entry of the same doubleword (see Coalescing). Loads of one hart to the same address appear to perform in program order, and FENCE, FENCE.TSO and the aq and rl bits of atomics order memory as RVWMO defines. The unit keeps these rules by executing loads early and asking for a flush when an early load may have seen a value that program order forbids.
 
 .. list-table:: Flush requests
    :header-rows: 1
@@ -615,6 +615,31 @@ A load is marked when an invalidation or eviction of its line is transferred aft
 An access that crosses a line is executed as two halves, each inside one line, and a load writes back after both. The first half uses ``addr`` and the second half starts at the next line, whose page is ``addr[55:12]`` when the access stays in one page and ``ppn2`` when it crosses a page. Searches, marks, L1D accesses and drains of the second half use that line. A line-crossing load writes back in cycle N+5. A misaligned LR, SC or AMO completes with an address-misaligned exception and no memory access.
 
 LR, SC, AMOs and fences execute when they are at the SQ head and their ROB position equals ``rob_head``. FENCE with W in its predecessor set, LR, SC and AMOs also wait until the store buffer is empty. A younger load that overlaps an SC or AMO waits until that op has committed.
+
+Coalescing
+----------
+
+With ``SB_COALESCE`` = 1 a committed doubleword can be merged into a store buffer entry instead of taking a new one. A doubleword of a store committed in cycle N is merged into entry E when all of these hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Rule
+   * - enabled
+     - CTRL.COALESCE_DISABLE is 0 in cycle N
+   * - same doubleword
+     - E is the youngest entry that holds the doubleword's address and is in the buffer at the start of cycle N
+   * - away from the lanes
+     - at least four entries older than E are in the buffer at the start of cycle N
+   * - no barrier
+     - no LR, SC, AMO, FENCE or FENCE.TSO has committed after the store that wrote E
+
+An entry is in the buffer at the start of cycle N when it was written in cycle N-1 or earlier and was not transferred on a lane before cycle N. A merge writes the store's bytes over those of E and adds them to E's mask. A doubleword that is not merged takes a new entry at the tail. The two doublewords of a store that crosses a doubleword or a line are treated separately, so one can merge while the other takes an entry.
+
+The doublewords of two stores committed in one cycle never merge into each other, because each looks only at entries that were in the buffer at the start of the cycle. When both stores touch one doubleword, either both merge into the same entry, with the bytes of the younger store written last, or both take new entries in commit order. An LR, SC, AMO or fence in commit slot 0 keeps the store in slot 1 from merging, and one in slot 1 keeps the entries written by the store in slot 0 from taking later merges.
+
+A write of COALESCE_DISABLE transferred in cycle W applies to commits from cycle W+1 on. Entries written while the bit was 1 can take merges once it is 0. With ``SB_COALESCE`` = 0 nothing is merged whatever the bit says. With ``SB_ENTRIES`` = 4 (the reduced build) no entry can have four older entries, so nothing is merged either.
 
 Requests that meet
 ------------------
@@ -665,7 +690,7 @@ Register map
      - CTRL
      - read/write
      - 0
-     - bit 0 CONSERVATIVE (1: a load waits until every older store address is known, 0: a load ignores older stores without an address and may be flushed later), bit 1 MDP_DISABLE (1: the predictor predicts nothing), bit 2 COALESCE_DISABLE (1: no merging in the store buffer)
+     - bit 0 CONSERVATIVE (1: a load waits until every older store address is known, 0: a load ignores older stores without an address and may be flushed later), bit 1 MDP_DISABLE (1: the predictor predicts nothing), bit 2 COALESCE_DISABLE (1: no merging in the store buffer, see Coalescing)
    * - 0x04
      - MDP_CLEAR
      - read/write
@@ -732,4 +757,4 @@ Register map
      - 0
      - loads that waited for a predicted store
 
-Counters are 32 bits and wrap. An event in cycle N (up to two of one kind) is added at the end of cycle N+1, so a read transferred in N+2 or later sees it. A write loads the written value, and the events added in the same cycle are lost. A control bit change applies to loads that enter S1 after the write. A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.
+Counters are 32 bits and wrap. An event in cycle N (up to two of one kind) is added at the end of cycle N+1, so a read transferred in N+2 or later sees it. A write loads the written value, and the events added in the same cycle are lost. A change of CONSERVATIVE or MDP_DISABLE applies to loads that enter S1 after the write. A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.

@@ -15,8 +15,6 @@ Features not built
      - not built. Loads speculate blindly whatever ``MDP_EN`` says. The parameter, the register fields and the counter exist, and the counter stays 0
    * - LR, SC, AMOs, FENCE and FENCE.TSO, the L1D atomic port and the acquire check (flush request cause 2)
      - not built. These ops must not be dispatched, and the atomic port stays idle
-   * - store buffer coalescing (``SB_COALESCE``, CTRL.COALESCE_DISABLE)
-     - not built. Every retired doubleword takes its own entry
 
 Checks not run yet
 ------------------
@@ -28,6 +26,8 @@ Checks not run yet
      - State
    * - directed tests of the protocol model cases that need atomics or fences (:doc:`verification`, Protocol model cases)
      - waiting for those ops
+   * - tests with coalescing on (CTRL.COALESCE_DISABLE = 0)
+     - not written yet. Every test in ``dv/tests/tests.txt`` sets the bit at its start, so ``make test`` does not exercise merging. The bound store buffer checker models the merges and checks every lane transfer against that model whenever the bit is 0
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
 
@@ -42,4 +42,4 @@ Targets
    * - below one violation per 1,000 iterations of an aliasing loop with the predictor
      - not measured, because the predictor is not built
    * - 400 MHz at the ASAP7 slow corner
-     - missed. ``make synth`` at full size gives a worst setup slack of -186 ps in static timing with a 50 ps setup margin (118 failing endpoints), while its estimate of the layout meets the clock with 14 ps to spare. The failing paths run from the L1D response of S3 through the A2 filter into the flush request register, from the SQ head pointer through the commit shift into the store buffer entries, and from store data through the reissue pick into the LQ state (-21 ps). No layout has been run
+     - missed. ``make synth`` at full size gives a worst setup slack of -260 ps in static timing with a 50 ps setup margin (40 failing endpoints), while its estimate of the layout meets the clock with 27 ps to spare. The failing paths run from the L1D response of S3 through the A2 filter into the flush request register, from store data through the reissue pick into the LQ state (-31 ps), and from the SQ head pointer through the completion pick into the completion registers (-16 ps). The SQ head pointer also drives the read of the four head entries for commit staging, which adds to its load. No layout has been run
