@@ -11,8 +11,6 @@ Features not built
 
    * - Feature
      - State
-   * - store buffer coalescing (``SB_COALESCE``, CTRL.COALESCE_DISABLE)
-     - not built. Every retired doubleword takes its own entry
 
 Failing tests
 -------------

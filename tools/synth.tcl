@@ -67,6 +67,8 @@ report_checks -to [get_cells u_lq.g_entry*.state*] > $out_dir/path_lq_state.txt
 report_checks -from [get_ports {sd_valid sd_idx*}] -to [get_cells u_lq.g_entry*.state*] \
   > $out_dir/path_wake.txt
 report_checks -to [get_cells u_replay.fr_*] > $out_dir/path_flush_request.txt
+report_checks -to [get_cells {u_sb.head* u_sb.sb_addr* u_sb.sb_data* u_sb.sb_mask* u_sb.sb_valid*}] \
+  > $out_dir/path_commit.txt
 report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
   > $out_dir/path_rollback.txt
 report_checks -from [get_cells *u_mdp.*] > $out_dir/path_mdp.txt

@@ -15,14 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'lq_fwd_*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'reg_mdp_*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'rp_train_*"
 
-// coalescing at the store buffer is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'reg_coalesce_disable'*"
-lint_off -rule UNUSEDPARAM -file "*/chl_sb.v" -match "*'SB_COALESCE'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_rob'*"
 lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_op'*"
-
-// split stores are refused with an exception until line-crossing accesses are built
-lint_off -rule UNUSEDSIGNAL -file "*/chl_sb.v" -match "*'sq_head?_split'*"
 
 // the tail pointers are exported for the bound allocation checker only
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_tail'*"
