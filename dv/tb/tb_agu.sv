@@ -48,6 +48,8 @@ module tb_agu
   function automatic bit candidate(int port, int s);
     if (prog[slot(s)].is_store != (port >= SA)) return 0;
     if (!prog[slot(s)].disp) return 0;
+    if (port == SA && !takes_addr(s)) return 0;
+    if (port == SD && !takes_data(s)) return 0;
     if (port == SD) begin
       if (prog[slot(s)].data_sent || prog[slot(s)].data_hold) return 0;
       return cyc >= prog[slot(s)].t_disp + prog[slot(s)].data_delay;

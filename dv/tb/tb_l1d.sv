@@ -49,7 +49,9 @@ module tb_l1d
     input coh_valid,
     input coh_ready,
     input [LINE_W-1:0] coh_line,
-    input coh_kind
+    input coh_kind,
+
+    input [8:0] rob_head
 );
 
   typedef struct {
@@ -125,9 +127,118 @@ module tb_l1d
 
   int fill_now;
 
+  // atomic port
+  int atom_pend[$];
+  bit resv_valid;
+  longint resv_line;
+  int last_owner = -1;
+  int last_owner_epoch;
+
+  function automatic int head_op();
+    for (int s = (ret_seq > 0 ? ret_seq - 1 : 0); s < disp_seq; s++)
+      if (prog[slot(s)].disp && prog[slot(s)].rob == rob_head) return s;
+    return -1;
+  endfunction
+
+  // the request must be the op at the ROB head, except the held request of an LR that was flushed there
+  task automatic take_atomic();
+    atom_rec_t r;
+    int s = head_op();
+    bit match;
+    r.cyc = cyc;
+    r.kind = l1at_req_kind;
+    r.fn = l1at_req_fn;
+    r.addr = l1at_req_addr;
+    r.size = l1at_req_size;
+    r.data = l1at_req_data;
+    r.exec_due = cyc + urand(0, atom_exec_max);
+    r.rsp_due = r.exec_due + urand(1, atom_rsp_max);
+    r.t_exec = -1;
+    r.t_rsp = -1;
+    r.old = 0;
+    r.err = 0;
+    r.sc_fail = 0;
+    r.seq = -1;
+    r.epoch = 0;
+    st_atomics++;
+    match = s >= 0 && is_atomic(s) && int'(prog[slot(s)].kind - KIND_LR) == int'(r.kind) &&
+        prog[slot(s)].addr == r.addr && prog[slot(s)].size == r.size;
+    if (match && r.kind == ATOM_AMO && prog[slot(s)].junk[OP_AMO_LSB+:AMO_FN_W] != r.fn) match = 0;
+    if (match && r.kind != ATOM_LR && extend(prog[slot(s)].data, r.size, 0) != extend(r.data, r.size, 0)) match = 0;
+    if (match) begin
+      r.seq = s;
+      r.epoch = prog[slot(s)].epoch;
+    end else if (r.kind == ATOM_LR && lr_orphans > 0) lr_orphans--;
+    else
+      fail($sformatf("atomic request kind %0d fn %0d addr %h size %0d data %h does not match the op at the ROB head (%s)",
+                     r.kind, r.fn, r.addr, r.size, r.data, s >= 0 ? op_state(s) : "none"));
+    if (r.kind != ATOM_LR && r.seq >= 0) begin
+      if (last_owner == r.seq && last_owner_epoch == r.epoch)
+        fail($sformatf("second atomic request for %s", op_state(s)));
+      last_owner = r.seq;
+      last_owner_epoch = r.epoch;
+    end
+    if (r.addr % nbytes(r.size) != 0) fail($sformatf("atomic request at %h is not aligned to its size", r.addr));
+    if (r.kind != ATOM_AMO && r.fn != 0) fail($sformatf("LR or SC request at %h with function %0d", r.addr, r.fn));
+    if (r.kind == ATOM_LR && r.data != 0) fail($sformatf("LR request at %h with data %h", r.addr, r.data));
+    atom_log.push_back(r);
+    atom_pend.push_back(atom_log.size() - 1);
+  endtask
+
+  // one indivisible step, on the image of the L1D and on the reference image together
+  task automatic atomic_step(int i);
+    atom_rec_t r = atom_log[i];
+    longint line = longint'(r.addr >> LINE_OFF_W);
+    int n = nbytes(r.size);
+    bit [63:0] value = 0;
+    bit write = 0;
+    r.t_exec = cyc;
+    for (int k = 0; k < n; k++) r.old[8*k+:8] = l1_byte(longint'(r.addr) + k);
+    if (err_line.exists(line)) begin
+      r.err = 1;
+      if (r.kind == ATOM_SC) resv_valid = 0;
+      atom_log[i] = r;
+      return;
+    end
+    if (r.seq >= 0 && prog[slot(r.seq)].epoch == r.epoch)
+      for (int k = 0; k < n; k++)
+        if (ref_byte(longint'(r.addr) + k) != l1_byte(longint'(r.addr) + k))
+          fail($sformatf("%s performed at the L1D before an older store reached it (byte %h)", op_state(r.seq),
+                         longint'(r.addr) + k));
+    line_present[line] = 1;
+    case (r.kind)
+      ATOM_LR: begin
+        resv_valid = 1;
+        resv_line = line;
+      end
+      ATOM_SC: begin
+        r.sc_fail = !(resv_valid && resv_line == line);
+        resv_valid = 0;
+        write = !r.sc_fail;
+        value = r.data;
+        if (r.sc_fail) st_sc_fail++;
+      end
+      default: begin
+        write = 1;
+        value = amo_result(r.fn, r.old, r.data, r.size);
+      end
+    endcase
+    if (write)
+      for (int k = 0; k < n; k++) begin
+        bit [7:0] b = value[8*k+:8];
+        l1_write((longint'(r.addr) + k) >>> 3, {8{b}}, 8'(1 << ((r.addr + k) & 7)));
+        ref_put_byte(longint'(r.addr) + k, b);
+      end
+    atom_log[i] = r;
+  endtask
+
   task automatic reset_state();
     rsp_q[0].delete();
     rsp_q[1].delete();
+    atom_pend.delete();
+    atom_log.delete();
+    resv_valid = 0;
+    last_owner = -1;
     for (int t = 0; t < MAX_MSHR; t++) mshr_valid[t] = 0;
     fill_requests.delete();
     fill_now = -1;
@@ -145,6 +256,13 @@ module tb_l1d
       end
       if (l1st0_valid && l1st0_ready) l1_write(longint'(l1st0_addr), l1st0_data, l1st0_mask);
       if (l1st1_valid && l1st1_ready) l1_write(longint'(l1st1_addr), l1st1_data, l1st1_mask);
+      if (l1at_req_valid && l1at_req_ready) take_atomic();
+      foreach (atom_pend[k]) begin
+        if (atom_log[atom_pend[k]].t_exec >= 0) continue;
+        if (atom_log[atom_pend[k]].exec_due > cyc) break;
+        atomic_step(atom_pend[k]);
+      end
+      if (coh_valid && coh_ready && resv_valid && longint'(coh_line) == resv_line) resv_valid = 0;
       if (coh_valid && coh_ready) begin
         longint line;
         line = longint'(coh_line);
@@ -157,8 +275,6 @@ module tb_l1d
           remote_next = 0;
         end
       end
-      if (l1at_req_valid && l1at_req_ready)
-        fail("atomic request on the L1D port, though no atomic op was dispatched");
     end
   end
 
@@ -201,6 +317,26 @@ module tb_l1d
     end
   endtask
 
+  // responses in request order, the upper bytes of a word answer are left random
+  task automatic drive_atomic_rsp();
+    l1at_rsp_valid = 0;
+    l1at_rsp_data = urand64();
+    l1at_rsp_err = 1'($urandom);
+    l1at_rsp_sc_fail = 1'($urandom);
+    if (atom_pend.size() == 0) return;
+    begin
+      int i = atom_pend[0];
+      if (atom_log[i].t_exec < 0 || atom_log[i].rsp_due > cyc) return;
+      l1at_rsp_valid = 1;
+      if (atom_log[i].size == SIZE_WORD) l1at_rsp_data = {l1at_rsp_data[63:32], atom_log[i].old[31:0]};
+      else l1at_rsp_data = atom_log[i].old;
+      l1at_rsp_err = atom_log[i].err;
+      l1at_rsp_sc_fail = atom_log[i].sc_fail;
+      atom_log[i].t_rsp = cyc;
+      void'(atom_pend.pop_front());
+    end
+  endtask
+
   task automatic drive_idle();
     refuse0 = 0;
     refuse1 = 0;
@@ -232,6 +368,7 @@ module tb_l1d
       l1st0_ready = all_hit || (!lane_hold && !pct(pct_lane_stall));
       l1st1_ready = l1st0_ready && (all_hit || (!lane1_hold && !pct(pct_lane1_stall)));
       l1at_req_ready = !pct(pct_atomic_stall);
+      drive_atomic_rsp();
     end
   end
 

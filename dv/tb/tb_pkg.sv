@@ -130,6 +130,7 @@ package tb_pkg;
 
   typedef struct {
     bit is_store;
+    bit [2:0] kind;
     bit [1:0] size;
     bit sign;
     bit [PA_W-1:0] addr;
@@ -301,6 +302,20 @@ package tb_pkg;
   int remote_version[longint];
   int seen_version[longint];
 
+  typedef struct {
+    int cyc;
+    longint line;
+    int version;
+  } remote_rec_t;
+  remote_rec_t remote_log[$];
+
+  // version of a remote line after the writes transferred up to cycle c
+  function automatic int version_at(longint line, int c);
+    for (int i = remote_log.size() - 1; i >= 0; i--)
+      if (remote_log[i].line == line && remote_log[i].cyc <= c) return remote_log[i].version;
+    return 0;
+  endfunction
+
   // last line of a page, and the page that its crossing accesses may map to instead of the next one
   longint page_remap[longint];
 
@@ -312,6 +327,7 @@ package tb_pkg;
     int v;
     if (remote_version[line] >= 255) return;
     v = ++remote_version[line];
+    remote_log.push_back('{cyc, line, v});
     for (int k = 0; k < 8; k++) begin
       longint dw = (line <<< 3) + k;
       mem_l1[dw] = dw_init(dw) ^ {8{8'(v)}};
@@ -367,7 +383,7 @@ package tb_pkg;
 
   function automatic bit [15:0] op_word(int s);
     bit [15:0] w = prog[slot(s)].junk;
-    w[2:0] = prog[slot(s)].is_store ? KIND_STORE : KIND_LOAD;
+    w[2:0] = prog[slot(s)].kind;
     w[4:3] = prog[slot(s)].size;
     if (!prog[slot(s)].is_store) w[5] = prog[slot(s)].sign;
     return w;
@@ -413,6 +429,120 @@ package tb_pkg;
     return is_remote(first_line(s)) || is_remote(last_line(s));
   endfunction
 
+  // atomics and fences
+  function automatic bit is_atomic(int s);
+    return prog[slot(s)].kind inside {KIND_LR, KIND_SC, KIND_AMO};
+  endfunction
+
+  function automatic bit is_fence(int s);
+    return prog[slot(s)].kind inside {KIND_FENCE, KIND_FENCE_TSO};
+  endfunction
+
+  function automatic bit takes_addr(int s);
+    return prog[slot(s)].is_store && !is_fence(s);
+  endfunction
+
+  function automatic bit takes_data(int s);
+    return prog[slot(s)].kind inside {KIND_STORE, KIND_SC, KIND_AMO};
+  endfunction
+
+  function automatic bit writes_mem(int s);
+    return prog[slot(s)].kind inside {KIND_STORE, KIND_SC, KIND_AMO};
+  endfunction
+
+  function automatic bit [3:0] amo_fn(int s);
+    return prog[slot(s)].junk[OP_AMO_LSB+:AMO_FN_W];
+  endfunction
+
+  // ops after which loads must not return values older than the op's own perform point
+  function automatic bit acquire_op(int s);
+    case (prog[slot(s)].kind)
+      KIND_FENCE: return prog[slot(s)].junk[OP_SUCC_R_BIT];
+      KIND_FENCE_TSO, KIND_LR: return 1;
+      KIND_SC, KIND_AMO: return prog[slot(s)].junk[OP_AQ_BIT];
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic string kind_name(int s);
+    case (prog[slot(s)].kind)
+      KIND_LOAD: return "load";
+      KIND_STORE: return "store";
+      KIND_LR: return "lr";
+      KIND_SC: return "sc";
+      KIND_AMO: return $sformatf("amo%0d", amo_fn(s));
+      KIND_FENCE: return "fence";
+      default: return "fence.tso";
+    endcase
+  endfunction
+
+  // an LR is a load to the exception causes, SC and AMOs are stores
+  function automatic bit atomic_exc(int s, output bit [4:0] cause);
+    bit lr = prog[slot(s)].kind == KIND_LR;
+    cause = 0;
+    if (prog[slot(s)].addr % nbytes(prog[slot(s)].size) != 0) begin
+      cause = lr ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
+      return 1;
+    end
+    if (err_line.exists(first_line(s))) begin
+      cause = lr ? CAUSE_LOAD_ACCESS : CAUSE_STORE_ACCESS;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit [63:0] amo_result(bit [3:0] fn, bit [63:0] old, bit [63:0] operand, bit [1:0] size);
+    bit [63:0] a = extend(old, size, 1);
+    bit [63:0] b = extend(operand, size, 1);
+    bit [63:0] ua = extend(old, size, 0);
+    bit [63:0] ub = extend(operand, size, 0);
+    case (fn)
+      AMO_SWAP: return b;
+      AMO_ADD: return a + b;
+      AMO_XOR: return a ^ b;
+      AMO_AND: return a & b;
+      AMO_OR: return a | b;
+      AMO_MIN: return $signed(a) < $signed(b) ? a : b;
+      AMO_MAX: return $signed(a) > $signed(b) ? a : b;
+      AMO_MINU: return ua < ub ? a : b;
+      default: return ua > ub ? a : b;
+    endcase
+  endfunction
+
+  // requests on the L1D atomic port, as the L1D model performed them
+  typedef struct {
+    int cyc;
+    int seq;
+    int epoch;
+    bit [1:0] kind;
+    bit [3:0] fn;
+    bit [PA_W-1:0] addr;
+    bit [1:0] size;
+    bit [63:0] data;
+    int exec_due;
+    int rsp_due;
+    int t_exec;
+    int t_rsp;
+    bit [63:0] old;
+    bit err;
+    bit sc_fail;
+  } atom_rec_t;
+  atom_rec_t atom_log[$];
+
+  int pct_atomic = 0;
+  int atom_exec_max = 2;
+  int atom_rsp_max = 6;
+  int lr_orphans = 0;
+  bit acq_dispatched = 0;
+  int last_acq_done = -1;
+  bit [PA_W-1:0] lr_last_addr;
+  bit [1:0] lr_last_size;
+  bit lr_last_valid = 0;
+  int st_atomics = 0;
+  int st_sc_fail = 0;
+  int st_head_deferred = 0;
+  int st_acq_checks = 0;
+
   // expected exception
   function automatic bit expected_exc(int s, output bit [4:0] cause);
     cause = 0;
@@ -420,6 +550,7 @@ package tb_pkg;
       cause = prog[slot(s)].cause;
       return 1;
     end
+    if (is_atomic(s)) return atomic_exc(s, cause);
     if (!prog[slot(s)].is_store && (err_line.exists(first_line(s)) || err_line.exists(last_line(s)))) begin
       cause = CAUSE_LOAD_ACCESS;
       return 1;
@@ -481,6 +612,66 @@ package tb_pkg;
     return push_op(1, addr, size, 1'($urandom), data);
   endfunction
 
+  function automatic int push_atomic(bit [2:0] kind, bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] data,
+                                     bit [3:0] fn, bit aq, bit rl);
+    int s = push_op(1, addr, size, 1'($urandom), data);
+    if (s < 0) return s;
+    prog[slot(s)].kind = kind;
+    prog[slot(s)].junk[OP_AMO_LSB+:AMO_FN_W] = fn;
+    prog[slot(s)].junk[OP_AQ_BIT] = aq;
+    prog[slot(s)].junk[OP_RL_BIT] = rl;
+    return s;
+  endfunction
+
+  function automatic int push_fence(bit tso, bit pred_r, bit pred_w, bit succ_r, bit succ_w);
+    int s = push_op(1, PA_W'(urand64()), 2'($urandom), 1'($urandom), urand64());
+    if (s < 0) return s;
+    prog[slot(s)].kind = tso ? KIND_FENCE_TSO : KIND_FENCE;
+    if (!tso) begin
+      prog[slot(s)].junk[OP_PRED_R_BIT] = pred_r;
+      prog[slot(s)].junk[OP_PRED_W_BIT] = pred_w;
+      prog[slot(s)].junk[OP_SUCC_R_BIT] = succ_r;
+      prog[slot(s)].junk[OP_SUCC_W_BIT] = succ_w;
+    end
+    return s;
+  endfunction
+
+  // LR, SC, AMOs and fences among the random ops, on the plain lines of the pool
+  function automatic void gen_atomic_op();
+    bit [1:0] size = pct(50) ? SIZE_WORD : SIZE_DOUBLE;
+    longint line = line_pool[urand(0, line_pool.size() - 1)];
+    bit [PA_W-1:0] a;
+    int pick = urand(0, 9);
+    int s = -1;
+    if (err_pool.size() > 0 && pml(pml_error_load)) line = err_pool[urand(0, err_pool.size() - 1)];
+    a = {line[PA_W-7:0], 6'(urand(0, 64 / nbytes(size) - 1) * nbytes(size))};
+    if (pct(pct_misaligned / 4)) a = a + PA_W'(urand(1, nbytes(size) - 1));
+    push_gap = pct(pct_rob_gap) ? urand(1, rob_gap_max) : 0;
+    case (pick)
+      0, 1: begin
+        s = push_atomic(KIND_LR, a, size, urand64(), 4'($urandom), 1'($urandom), 1'($urandom));
+        lr_last_addr = a;
+        lr_last_size = size;
+        lr_last_valid = 1;
+      end
+      2, 3: begin
+        if (lr_last_valid && pct(70)) begin
+          a = lr_last_addr;
+          size = lr_last_size;
+        end
+        s = push_atomic(KIND_SC, a, size, urand64(), 4'($urandom), 1'($urandom), 1'($urandom));
+      end
+      4, 5, 6: s = push_atomic(KIND_AMO, a, size, urand64(), 4'(urand(0, 8)), 1'($urandom), 1'($urandom));
+      7, 8: s = push_fence(0, 1'($urandom), 1'($urandom), 1'($urandom), 1'($urandom));
+      default: s = push_fence(1, 0, 0, 0, 0);
+    endcase
+    push_gap = 0;
+    if (s >= 0 && !is_fence(s) && pml(pml_fault)) begin
+      prog[slot(s)].fault = 1;
+      prog[slot(s)].cause = prog[slot(s)].kind == KIND_LR ? CAUSE_LOAD_PAGE : CAUSE_STORE_PAGE;
+    end
+  endfunction
+
   function automatic void gen_random_op();
     bit st = !pct(pct_load);
     bit [1:0] size = 2'(urand(0, 3));
@@ -490,6 +681,10 @@ package tb_pkg;
     bit [4:0] cause;
     bit remote = 0;
     int s;
+    if (pct_atomic > 0 && pct(pct_atomic)) begin
+      gen_atomic_op();
+      return;
+    end
     if (non_alias) line = stream_line++;
     else line = line_pool[urand(0, line_pool.size() - 1)];
     if (!st && err_pool.size() > 0 && pml(pml_error_load))
@@ -529,6 +724,7 @@ package tb_pkg;
     err_line.delete();
     remote_pool.delete();
     remote_version.delete();
+    remote_log.delete();
     page_remap.delete();
     for (int i = 0; i < lines; i++) begin
       longint l;
@@ -558,6 +754,7 @@ package tb_pkg;
     longint base = longint'(urand64() & 64'h0003_ffff_ffff_ffc0) >>> 6;
     remote_pool.delete();
     remote_version.delete();
+    remote_log.delete();
     for (int i = 0; i < lines; i++) begin
       remote_pool.push_back(base + 2 * i);
       remote_version[base+2*i] = 0;
@@ -580,7 +777,7 @@ package tb_pkg;
 
   function automatic string op_state(int s);
     return $sformatf("op %0d: %s rob %0d addr %h size %0d, LQ/SQ %0d, dispatched %0d, address %0d, data %0d, result %0d",
-                     s, prog[slot(s)].is_store ? "store" : "load", prog[slot(s)].rob, prog[slot(s)].addr,
+                     s, kind_name(s), prog[slot(s)].rob, prog[slot(s)].addr,
                      nbytes(prog[slot(s)].size), prog[slot(s)].idx, prog[slot(s)].t_disp, prog[slot(s)].t_addr,
                      prog[slot(s)].t_data, prog[slot(s)].t_done);
   endfunction
@@ -631,6 +828,7 @@ package tb_pkg;
         return -1;
       end
       o.is_store = is_store;
+      o.kind = is_store ? KIND_STORE : KIND_LOAD;
       o.size = size;
       o.sign = sign;
       o.addr = addr;

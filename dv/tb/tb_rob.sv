@@ -181,6 +181,9 @@ module tb_rob
     expect_q.delete();
     sa_watch.delete();
     seen_version.delete();
+    lr_orphans = 0;
+    acq_dispatched = 0;
+    last_acq_done = -1;
     fr_seen = 0;
     fr_was = 0;
     fl_now = 0;
@@ -197,8 +200,7 @@ module tb_rob
   endfunction
 
   function automatic string op_text(int s);
-    return $sformatf("op %0d (%s rob %0d addr %h size %0d idx %0d)", s,
-                     prog[slot(s)].is_store ? "store" : "load", prog[slot(s)].rob,
+    return $sformatf("op %0d (%s rob %0d addr %h size %0d idx %0d)", s, kind_name(s), prog[slot(s)].rob,
                      prog[slot(s)].addr, nbytes(prog[slot(s)].size), prog[slot(s)].idx);
   endfunction
 
@@ -247,12 +249,13 @@ module tb_rob
       if (s < 0) fail($sformatf("testbench sent a store address for SQ %0d, which is free", sa_idx));
       else begin
         watch_t w;
+        bit [4:0] cause;
         prog[slot(s)].addr_sent = 1;
         prog[slot(s)].t_addr = cyc;
         w.seq = s;
         w.epoch = prog[slot(s)].epoch;
         w.cyc = cyc;
-        if (!prog[slot(s)].fault) sa_watch.push_back(w);
+        if (!prog[slot(s)].fault && writes_mem(s) && !(is_atomic(s) && atomic_exc(s, cause))) sa_watch.push_back(w);
       end
     end
     if (sd_valid && sd_ready) begin
@@ -310,16 +313,42 @@ module tb_rob
       return;
     end
     if (prog[slot(s)].done) fail($sformatf("second completion of %s", op_text(s)));
-    if (!prog[slot(s)].addr_sent) fail($sformatf("completion of %s before its address", op_text(s)));
-    if (!exc && !prog[slot(s)].data_sent)
+    if (takes_addr(s) && !prog[slot(s)].addr_sent)
+      fail($sformatf("completion of %s before its address", op_text(s)));
+    if (!exc && takes_data(s) && !prog[slot(s)].data_sent)
       fail($sformatf("completion of %s without exception before its data", op_text(s)));
-    if (!exc && data != 0)
+    if (!exc && !is_atomic(s) && data != 0)
       fail($sformatf("completion of %s carries data %h, a store returns 0", op_text(s), data));
+    if (!exc && is_atomic(s)) check_atomic_result(s, data);
     prog[slot(s)].done = 1;
     prog[slot(s)].t_done = cyc;
     prog[slot(s)].done_pipe = port;
     prog[slot(s)].exc = exc;
     prog[slot(s)].ecause = cause;
+  endtask
+
+  // the result of the op's own request, which is the last one the L1D took
+  task automatic check_atomic_result(int s, bit [63:0] data);
+    atom_rec_t r;
+    bit [63:0] want;
+    if (atom_log.size() == 0) begin
+      fail($sformatf("completion of %s without an L1D atomic request", op_text(s)));
+      return;
+    end
+    r = atom_log[$];
+    if (r.seq != s || r.epoch != prog[slot(s)].epoch) begin
+      fail($sformatf("completion of %s, the last L1D atomic request (cycle %0d, addr %h) is not its own", op_text(s),
+                     r.cyc, r.addr));
+      return;
+    end
+    if (r.t_rsp < 0 || r.t_rsp >= cyc)
+      fail($sformatf("completion of %s in cycle %0d before the L1D response", op_text(s), cyc));
+    if (r.err) fail($sformatf("%s completed without exception after an L1D error", op_text(s)));
+    want = prog[slot(s)].kind == KIND_SC ? 64'(r.sc_fail) : extend(r.old, prog[slot(s)].size, 1);
+    if (data !== want)
+      fail($sformatf("completion of %s carries %h, the L1D answered %h, so %h is expected", op_text(s), data,
+                     prog[slot(s)].kind == KIND_SC ? 64'(r.sc_fail) : r.old, want));
+    prog[slot(s)].res = data;
   endtask
 
   task automatic sample_results();
@@ -380,7 +409,7 @@ module tb_rob
       if (prog[slot(st)].t_addr >= search_cycle(l, i) && shares_byte(st, l, i)) late = 1;
     if (!late) return 0;
     for (int x = st + 1; x < l; x++) begin
-      if (!prog[slot(x)].is_store || prog[slot(x)].fault || !lines_meet(x, l)) continue;
+      if (!writes_mem(x) || prog[slot(x)].fault || !lines_meet(x, l)) continue;
       for (int i = 0; i < n; i++)
         if (prog[slot(x)].t_addr < search_cycle(l, i) && shares_byte(x, l, i)) return 0;
     end
@@ -390,7 +419,8 @@ module tb_rob
   function automatic void check_not_passed(int l);
     int first = prog[slot(l)].t_done - (op_crosses(l) ? 4 : 3);
     for (int o = l - 1; o >= 0 && o > l - RING / 2; o--) begin
-      if (!prog[slot(o)].is_store) continue;
+      bit [4:0] cause;
+      if (!writes_mem(o) || (is_atomic(o) && atomic_exc(o, cause))) continue;
       if (prog[slot(o)].t_commit < first) break;
       st_late_checks++;
       if (resolved_past(o, l))
@@ -412,6 +442,14 @@ module tb_rob
     if (v < prog[slot(s)].ver_disp)
       fail($sformatf("%s returned version %0d, older than version %0d current at its dispatch", op_text(s), v,
                      prog[slot(s)].ver_disp));
+    // the acquire check runs two cycles before the completion and counts the invalidations of the cycle before it
+    if (last_acq_done >= 0) begin
+      int least = version_at(line, last_acq_done - 3);
+      st_acq_checks++;
+      if (v < least)
+        fail($sformatf("%s returned version %0d after an acquire op that completed in cycle %0d, version %0d was current before its check",
+                       op_text(s), v, last_acq_done, least));
+    end
     for (int i = 0; i < nbytes(prog[slot(s)].size); i++) begin
       longint a = byte_pa(s, i);
       if (seen_version.exists(a) && seen_version[a] > v)
@@ -430,8 +468,12 @@ module tb_rob
     if (expected_exc(s, cause))
       fail($sformatf("%s completed without the expected exception (cause %0d)", op_text(s), cause));
     if (prog[slot(s)].is_store) begin
-      ref_store(s);
-      st_stores++;
+      // atomics entered the image when the L1D model performed them
+      if (prog[slot(s)].kind == KIND_STORE) begin
+        ref_store(s);
+        st_stores++;
+      end
+      if (acquire_op(s)) last_acq_done = prog[slot(s)].t_done;
       sq_seq[prog[slot(s)].idx] = -1;
       rob_seq[prog[slot(s)].rob] = -1;
     end else begin
@@ -482,12 +524,14 @@ module tb_rob
           fail($sformatf("SQ %0d given to %s still holds op %0d", idx, op_text(grp_sq[i]), sq_seq[idx]));
         sq_seq[idx] = grp_sq[i];
         rob_seq[prog[slot(grp_sq[i])].rob] = grp_sq[i];
+        if (acquire_op(grp_sq[i])) acq_dispatched = 1;
       end
     end
   endtask
 
   // flush
   task automatic kill(int s);
+    if (s == ret_seq && prog[slot(s)].kind == KIND_LR) lr_orphans++;
     if (prog[slot(s)].is_store) begin
       if (sq_seq[prog[slot(s)].idx] == s) sq_seq[prog[slot(s)].idx] = -1;
       if (rob_seq[prog[slot(s)].rob] == s) rob_seq[prog[slot(s)].rob] = -1;
@@ -543,7 +587,7 @@ module tb_rob
       r.cause = fr_cause;
       fr_log.push_back(r);
       st_fr[fr_cause]++;
-      if (fr_cause != FLUSH_STORE_LOAD && fr_cause != FLUSH_LOAD_LOAD)
+      if (fr_cause != FLUSH_STORE_LOAD && fr_cause != FLUSH_LOAD_LOAD && !(fr_cause == FLUSH_ACQUIRE && acq_dispatched))
         fail($sformatf("flush request for rob %0d with cause %0d, though no fence or atomic was dispatched", fr_rob,
                        fr_cause));
       // a load that entered S1 after CONSERVATIVE was set found every older store address known
@@ -603,6 +647,12 @@ module tb_rob
     for (int o = s - 1; o >= t.drain_lo && o >= 0; o--) begin
       bit in_sb;
       if (!prog[slot(o)].is_store) continue;
+      if (prog[slot(o)].kind != KIND_STORE) begin
+        if (prog[slot(o)].t_commit <= t.t0) continue;
+        if (prog[slot(o)].t_addr > t.t0) return 0;
+        if (writes_mem(o) && ranges_overlap(prog[slot(o)].addr, nbytes(prog[slot(o)].size), a, n)) return 0;
+        continue;
+      end
       if (prog[slot(o)].fault || op_crosses(o)) return 0;
       in_sb = prog[slot(o)].t_commit <= t.t0;
       if (!in_sb && prog[slot(o)].t_addr > t.t0) return 0;
@@ -767,6 +817,11 @@ module tb_rob
     cm_sqs = sqs;
   endfunction
 
+  // an SC or AMO at the head may already have been performed by the L1D
+  function automatic bit head_locked(int v);
+    return v == ret_seq && prog[slot(v)].kind inside {KIND_SC, KIND_AMO} && !(prog[slot(v)].done && prog[slot(v)].exc);
+  endfunction
+
   function automatic void plan_flush();
     int first = ret_seq + cm_n;
     fl_now = 0;
@@ -793,6 +848,10 @@ module tb_rob
       fl_kind = FLUSH_REQUEST;
       return;
     end
+    if (flush_at >= 0 && flush_at >= first && flush_at < disp_seq && head_locked(flush_at)) begin
+      st_head_deferred++;
+      return;
+    end
     if (flush_at >= 0 && flush_at >= first && flush_at < disp_seq) begin
       fl_now = 1;
       fl_victim = flush_at;
@@ -803,6 +862,10 @@ module tb_rob
     end
     if (first < disp_seq && pml(pml_flush)) begin
       int v = pct(pct_flush_head) ? first : urand(first, disp_seq - 1);
+      if (head_locked(v)) begin
+        st_head_deferred++;
+        return;
+      end
       fl_now = 1;
       fl_victim = v;
       fl_pos = prog[slot(v)].rob;
