@@ -306,6 +306,8 @@ module chl_lsq_port_chk (
   reg sq_live[SQ_ENTRIES];
   reg [ROB_POS_W-1:0] sq_rob[SQ_ENTRIES];
   reg [KIND_W-1:0] sq_kind[SQ_ENTRIES];
+  reg [OP_W-1:0] sq_op[SQ_ENTRIES];
+  reg sq_sent[SQ_ENTRIES];
   reg [SIZE_W-1:0] sq_size[SQ_ENTRIES];
   reg sq_addr[SQ_ENTRIES];
   reg sq_data[SQ_ENTRIES];
@@ -325,6 +327,8 @@ module chl_lsq_port_chk (
   integer sb_used;
   integer now;
   reg coalesce_off;
+  reg atom_held;
+  integer atom_out;
 
   function automatic integer lq_next(input integer i, input integer k);
     lq_next = (i + k) % LQ_ENTRIES;
@@ -400,6 +404,25 @@ module chl_lsq_port_chk (
     end
   endfunction
 
+  // LR, SC, AMOs and fences execute only as the SQ head at the ROB head, some of them with the store buffer empty
+  function automatic head_ready(input integer e);
+    head_ready = sq_count > 0 && e == sq_head && sq_live[e] && sq_rob[e] == rob_head &&
+        (!sb_tracked || sb_used == 0 || sq_kind[e] == KIND_FENCE_TSO ||
+         (sq_kind[e] == KIND_FENCE && !sq_op[e][OP_PRED_W_BIT]));
+  endfunction
+
+  // a fence, or an atomic without an exception, completes on cpl0 only after it has executed
+  function automatic sq_cpl_order_ok(input [ROB_POS_W-1:0] pos, input exc, input port1);
+    integer e;
+    begin
+      e = sq_find(pos);
+      sq_cpl_order_ok = 1'b1;
+      if (e >= 0 && (sq_kind[e] == KIND_FENCE || sq_kind[e] == KIND_FENCE_TSO)) sq_cpl_order_ok = head_ready(e) && !port1;
+      if (e >= 0 && !exc && (sq_kind[e] == KIND_LR || sq_kind[e] == KIND_SC || sq_kind[e] == KIND_AMO))
+        sq_cpl_order_ok = head_ready(e) && sq_sent[e] && !port1;
+    end
+  endfunction
+
   function automatic sq_kind_ok(input [OP_W-1:0] op);
     sq_kind_ok = op[OP_KIND_LSB+:KIND_W] >= KIND_STORE && op[OP_KIND_LSB+:KIND_W] <= KIND_FENCE_TSO;
   endfunction
@@ -422,6 +445,11 @@ module chl_lsq_port_chk (
   reg commit_ok;
   reg commit_flush_ok;
   reg head_atomic_flush;
+  reg atom_fresh;
+  reg atom_req_ok;
+  reg atom_req_again;
+  reg cpl0_order_ok;
+  reg cpl1_order_ok;
   reg fr_live;
   reg fr_cleared;
   reg flush_all;
@@ -483,8 +511,20 @@ module chl_lsq_port_chk (
     head_atomic_flush = 1'b0;
     for (i = 0; i < SQ_ENTRIES; i = i + 1)
       if (sq_live[i] && (sq_kind[i] == KIND_SC || sq_kind[i] == KIND_AMO) && sq_rob[i] == rob_head &&
-          !rob_older(sq_rob[i], fl_rob) && !(sq_cpl[i] && sq_exc[i]))
+          !rob_older(sq_rob[i], fl_rob) && !(sq_cpl[i] && sq_exc[i]) &&
+          !(cpl0_valid && cpl0_exc && cpl0_rob == sq_rob[i]) && !(cpl1_valid && cpl1_exc && cpl1_rob == sq_rob[i]))
         head_atomic_flush = 1'b1;
+
+    sb_tracked = !SB_COALESCE || coalesce_off;
+    atom_fresh = l1at_req_valid && !atom_held;
+    atom_req_ok = head_ready(sq_head) && sq_addr[sq_head] && !sq_fault[sq_head] &&
+        (sq_kind[sq_head] == KIND_LR || sq_data[sq_head]) &&
+        ((sq_kind[sq_head] == KIND_LR && l1at_req_kind == ATOM_LR) ||
+         (sq_kind[sq_head] == KIND_SC && l1at_req_kind == ATOM_SC) ||
+         (sq_kind[sq_head] == KIND_AMO && l1at_req_kind == ATOM_AMO));
+    atom_req_again = sq_count > 0 && sq_sent[sq_head];
+    cpl0_order_ok = sq_cpl_order_ok(cpl0_rob, cpl0_exc, 1'b0);
+    cpl1_order_ok = sq_cpl_order_ok(cpl1_rob, cpl1_exc, 1'b1);
 
     fr_live = lq_holds(fr_rob);
     fr_cleared = fl_valid && !rob_older(fr_rob, fl_rob);
@@ -493,7 +533,6 @@ module chl_lsq_port_chk (
     flush_all = fl_valid &&
         (lq_left <= 0 || !rob_older(lq_rob[lq_next(lq_head, lq_count - lq_left)], fl_rob)) &&
         (sq_left <= 0 || !rob_older(sq_rob[sq_next(sq_head, sq_count - sq_left)], fl_rob));
-    sb_tracked = !SB_COALESCE || coalesce_off;
   end
 
   // shadow update, in the order commit, flush, allocation
@@ -523,6 +562,8 @@ module chl_lsq_port_chk (
       sb_used = 0;
       now = 0;
       coalesce_off = 1'b0;
+      atom_held = 1'b0;
+      atom_out = 0;
     end else begin
       if (wb0_valid && wb0_ok) lq_wb[wb0_idx] = 1'b1;
       if (wb1_valid && wb1_ok) lq_wb[wb1_idx] = 1'b1;
@@ -559,6 +600,10 @@ module chl_lsq_port_chk (
         sq_data[sd_idx] = 1'b1;
         sq_t_data[sd_idx] = now;
       end
+      if (atom_fresh && sq_count > 0) sq_sent[sq_head] = 1'b1;
+      atom_held = l1at_req_valid && !l1at_req_ready;
+      if (l1at_req_valid && l1at_req_ready) atom_out = atom_out + 1;
+      if (l1at_rsp_valid && atom_out > 0) atom_out = atom_out - 1;
 
       sq_hold = 0;
       if (cm_valid && cm_ready) begin
@@ -616,6 +661,8 @@ module chl_lsq_port_chk (
             sq_live[sq_tail] = 1'b1;
             sq_rob[sq_tail] = k == 0 ? dp_sq0_rob : dp_sq1_rob;
             sq_kind[sq_tail] = k == 0 ? dp_sq0_op[OP_KIND_LSB+:KIND_W] : dp_sq1_op[OP_KIND_LSB+:KIND_W];
+            sq_op[sq_tail] = k == 0 ? dp_sq0_op : dp_sq1_op;
+            sq_sent[sq_tail] = 1'b0;
             sq_size[sq_tail] = k == 0 ? dp_sq0_op[OP_SIZE_LSB+:SIZE_W] : dp_sq1_op[OP_SIZE_LSB+:SIZE_W];
             sq_addr[sq_tail] = 1'b0;
             sq_data[sq_tail] = 1'b0;
@@ -714,6 +761,14 @@ module chl_lsq_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cpl0_valid && cpl1_valid |-> rob_older(cpl0_rob, cpl1_rob))
   else tb_pkg::fail("two completions in one cycle, cpl0 not the older");
 
+  assert property (@(posedge clk) disable iff (!rst_n) cpl0_valid |-> cpl0_order_ok)
+  else tb_pkg::fail($sformatf("cpl0 for rob %0d, a fence or atomic that is not the SQ head at the ROB head, has sent no request, or precedes the drain",
+                              $sampled(cpl0_rob)));
+
+  assert property (@(posedge clk) disable iff (!rst_n) cpl1_valid |-> cpl1_order_ok)
+  else tb_pkg::fail($sformatf("cpl1 for rob %0d, a fence or an atomic without an exception, which complete on cpl0",
+                              $sampled(cpl1_rob)));
+
   // flush request
   assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> fr_live)
   else tb_pkg::fail($sformatf("fr_rob %0d names no live load with its address", $sampled(fr_rob)));
@@ -791,6 +846,18 @@ module chl_lsq_port_chk (
                    $stable(l1at_req_addr) && $stable(l1at_req_size) && $stable(l1at_req_data))
   else tb_pkg::fail("atomic request changed or dropped before it was taken");
 
+  assert property (@(posedge clk) disable iff (!rst_n) atom_fresh |-> atom_req_ok)
+  else tb_pkg::fail("atomic request for an op that is not an LR, SC or AMO at the SQ head and the ROB head with its operands, or before the store buffer drained");
+
+  assert property (@(posedge clk) disable iff (!rst_n) atom_fresh |-> !atom_req_again)
+  else tb_pkg::fail("second atomic request for one SQ entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) atom_fresh |-> atom_out == 0)
+  else tb_pkg::fail("atomic request raised while another one is outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) l1at_rsp_valid |-> atom_out > 0)
+  else tb_pkg::fail("atomic response without a request outstanding");
+
   // registers
   assert property (@(posedge clk) disable iff (!rst_n) reg_req_valid && reg_req_ready && !reg_req_write |=> reg_rsp_valid)
   else tb_pkg::fail("no register read data in the cycle after the read");
@@ -816,6 +883,11 @@ module chl_lsq_port_chk (
   cover property (@(posedge clk) disable iff (!rst_n) coh_valid && coh_ready);
   cover property (@(posedge clk) disable iff (!rst_n) fr_valid && fr_cause == FLUSH_STORE_LOAD);
   cover property (@(posedge clk) disable iff (!rst_n) fr_valid && fr_cause == FLUSH_LOAD_LOAD);
+  cover property (@(posedge clk) disable iff (!rst_n) fr_valid && fr_cause == FLUSH_ACQUIRE);
+  cover property (@(posedge clk) disable iff (!rst_n) l1at_req_valid && !l1at_req_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) l1at_rsp_valid && l1at_rsp_sc_fail);
+  cover property (@(posedge clk) disable iff (!rst_n) l1at_rsp_valid && l1at_rsp_err);
+  cover property (@(posedge clk) disable iff (!rst_n) l1at_req_valid && !l1at_req_ready && fl_valid);
   cover property (@(posedge clk) disable iff (!rst_n) fr_valid ##1 fr_valid && rob_older(fr_rob, $past(fr_rob)));
   cover property (@(posedge clk) disable iff (!rst_n) $rose(fr_valid) && fr_cleared);
   cover property (@(posedge clk) disable iff (!rst_n) flush_all && (lq_count > 0 || sq_count > 0));
