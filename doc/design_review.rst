@@ -33,7 +33,7 @@ First review
    * - Store-buffering litmus with ``fence w,r`` on two harts. Each later load performs early and is marked by the other hart's store, but the check ran only for fences whose predecessor set contains R, so both loads return 0.
      - data corruption
      - The acquire check runs for every FENCE whose successor set contains R, for FENCE.TSO and for atomics with aq.
-     - not built yet (fences). The litmus test is in the test plan
+     - ``fence_litmus_sb``, a known issue until fences are built
    * - An 8-byte load at line offset 60. The first pass reads stale bytes of the first line, the second pass overwrites the LQ entry with the second line, and an older store to the first line then resolves without a flush.
      - data corruption
      - The LQ entry keeps a split flag and both halves. The reverse search, marking and the load-load check use both, and a replay of either half redoes both.
@@ -85,7 +85,7 @@ Second review
    * - LR reads x and sets the reservation. SC finds it valid and raises its request, which the L1D holds off while another hart invalidates the line and writes x. The L1D then accepts the SC, which writes over the other hart's value and reports no failure.
      - data corruption
      - The L1D keeps the reservation, sets it at LR's array read and checks it in the same step as the SC write. The response carries the SC outcome.
-     - not built yet (atomics). The test is in the test plan
+     - ``model_sc_remote``, a known issue until atomics are built
    * - The LFST names SQ 5 for a store that committed long ago. A load of that set and a younger store that reuses SQ 5 are dispatched together, the load waits for SQ 5's address, and that store needs the load's result. The same reuse can leave a load linked to store data that falls again.
      - hang
      - Every wait on an SQ index is qualified by the load's own mask bit for that entry. A clear bit means the store has committed, which ends the wait.
@@ -93,11 +93,11 @@ Second review
    * - An AMO at the ROB head has been accepted by the L1D when the ROB flushes from that position for an interrupt. The L1D performs the AMO, and it is performed again after it is fetched again.
      - data corruption
      - Once an SC or AMO is at the ROB head, the ROB must not flush its position until it commits unless it completed with an exception. A checker flags such a flush.
-     - not built yet (atomics). The rule is in the specification and the test is in the test plan
+     - ``model_amo_head_flush`` and the port checker in every test. The test is a known issue until atomics are built
    * - A plain LR of x waits for the ROB head while a younger load of x completes with 0. Another hart writes x=1 and the younger load is marked, and the LR then returns 1. The LR does not pass through S2, so no load-load check is made, and without aq no acquire check either.
      - data corruption (RVWMO)
      - Every LR runs the acquire check, with or without aq, and any flush request it raises is output no later than its completion.
-     - not built yet (atomics). The test is in the test plan
+     - ``model_lr_load``, a known issue until atomics are built
    * - The SQ tail is 10 and SQ 9 holds an older store of x=1. One group holds a store of x=2, allocated SQ 10, followed by a load of x. With the mask split at the allocation cycle's tail, bit 9 is in the lower part and bit 10 in the upper part, and the select prefers the lower part, so the load returns 1.
      - data corruption
      - Each load's mask is split at its own SQ position, which is the tail plus the number of older SQ ops in its group.

@@ -26,10 +26,25 @@ Checks not run yet
 
    * - Check
      - State
-   * - directed tests of the protocol model cases that need atomics or fences (:doc:`verification`, Protocol model cases)
-     - waiting for those ops
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
+
+Failing tests
+-------------
+
+These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``make test`` without failing it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``amo_functions``, ``lr_sc``, ``sc_reservation_loss``, ``atomic_exceptions``, ``amo_load_wait``, ``rand_atomic_spec``
+     - LR, SC and AMOs are not built, so no request reaches the atomic port and the ops never complete
+   * - ``fence_acquire``, ``fence_litmus_sb``
+     - fences and the acquire check are not built
+   * - ``model_fence_forward``, ``model_lr_load``, ``model_amo_head_flush``, ``model_sc_remote``, ``model_fence_mark``, ``model_drain_invalidate``
+     - the protocol model cases need LR, SC, AMOs, fences or the acquire check, which are not built
 
 Targets
 -------

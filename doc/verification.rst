@@ -24,7 +24,7 @@ Testbench
    * - L1D
      - ``tb_l1d``
      - L1D load ports, fill, store lanes, atomic port
-     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, and makes the remote writes of other harts
+     - answers load requests exactly two cycles after acceptance, keeps the memory image and the presence of each line, applies drained stores, performs LR, SC and AMOs with a reservation, and makes the remote writes of other harts
    * - Coherence source
      - ``tb_coh``
      - ``coh``
@@ -47,6 +47,8 @@ A program is a list of loads and stores in program order. Random programs draw t
 
 Three small pools of lines are kept apart. Error lines, on which every L1D access reports an error, are only read. A forward from a store would hide the error, so the expected outcome of a load touching an error line is always cause 5. Remote lines are only read by the program and written by other harts (below). A non-aliasing program takes a new line for every op.
 
+Programs can also hold LR, SC and AMOs (word or doubleword, every AMO function, random aq and rl), FENCE with random predecessor and successor sets, and FENCE.TSO. Random atomics use the plain lines of the pool and, at the error-load rate, the error lines. An SC takes the address of the last LR in 70% of cases, a quarter of the misaligned rate of the other accesses is misaligned, and address faults come at the usual rate.
+
 The speculative random tests other than ``rand_nonalias_spec`` and ``rand_remote_spec`` add three lines around a page boundary: the last line of a page, the first line of the next page, and the first line of a third page. A line-crossing access that starts in the last line maps its second half to the third page (through ``ppn2``) in 60% of cases and to the next page otherwise, so second halves alias with plain accesses of both pages. A quarter of their stores get their address 4 to 24 cycles later than drawn, so that younger loads run ahead of them.
 
 Reference model
@@ -56,7 +58,16 @@ The reference model is a memory image written in program order at commit. Every 
 
 An op that completes with an exception is not committed. When it reaches the ROB head its cause is checked and the ROB flushes from its position. The expected cause is the injected one for an address generation fault and 5 for a load that touches an error line, in that order of priority. Line-crossing accesses execute and take no exception. The op then leaves the program and the younger ops are dispatched again.
 
-Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
+The ROB never flushes at an SC or AMO that is at its head unless that op completed with an exception. A random or directed flush that would do so is held back and counted, and a directed one is made once the op has committed. An LR at the head may be flushed. Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
+
+Atomics
+~~~~~~~
+
+The L1D model takes one request on the atomic port at a time (ready is low in 30% of cycles), performs it 0 to 2 cycles after taking it, and answers 1 to 6 cycles after performing it, in request order. LR sets the reservation on its line. SC writes only when the reservation names its line, and every SC clears it, as does an invalidation or eviction of the line. The stores of this hart leave it. Each step is applied to the L1D image and to the reference image together, after a check that both images agree on the bytes it touches. Since every older store has committed by then, a disagreement means the request went out before the store buffer drained. A word answer carries random upper bytes, so the unit itself must sign-extend.
+
+The completion of an LR, SC or AMO must carry the answer of the op's own request, which is the last request the L1D took: the old value sign-extended from the access size for LR and AMOs, and 0 or 1 for SC. A fence completes with 0. A misaligned LR takes cause 4 and a misaligned SC or AMO cause 6, with no request. On an error line the L1D model answers with ``l1at_rsp_err``, and the op takes cause 5 (LR) or 7 (SC, AMO).
+
+An op that runs the acquire check (a FENCE whose successor set contains R, FENCE.TSO, any LR, an SC or AMO with aq) runs it two cycles before its completion C, and the check counts the marks of invalidations transferred up to C-3. Once the op has committed, every later load of a remote line must return a version no older than the one current at the end of C-3.
 
 Remote writes
 ~~~~~~~~~~~~~
@@ -78,7 +89,13 @@ Checks
    * - writeback
      - names a live load by LQ index and ROB position, once per dispatch, no earlier than 4 cycles after its address (5 for a line-crossing load without a fault), never before the address
    * - completion
-     - names a live store, once per dispatch, after its address, after its data unless it takes an exception at its address, with data 0 when it has no exception
+     - names a live SQ op, once per dispatch, after its address (none for a fence), after its data (store, SC, AMO) unless it takes an exception at its address, with data 0 for a store or fence and, for LR, SC and AMOs, the answer of the op's own L1D request
+   * - atomic request
+     - each request names the op at the ROB head, with its kind, address, size, AMO function and, for SC and AMOs, its data, and is aligned. No SC or AMO is sent twice. A request that matches no op is taken only from an LR that was flushed at the head
+   * - atomic image
+     - the L1D image and the reference image agree on the bytes of each atomic when the L1D model performs it
+   * - acquire
+     - loads of remote lines after an acquire op return versions no older than the one current at the end of the cycle before its check
    * - drain stream
      - each lane transfer equals the next expected doubleword (address, mask and masked data), lane 1 only with lane 0, no doubleword earlier than the second cycle after its commit, and none left over
    * - memory
@@ -92,13 +109,13 @@ Checks
    * - flush request deadline
      - when a store address of cycle N passes a load that is live and written back by N+3, ``fr_valid`` is high in N+3 with ``fr_rob`` at or older than the oldest such load. A line-crossing load whose first pass was in S1 in cycle N is written back in N+4, and the request must then name it or an older load in N+4
    * - committed loads
-     - no load commits that a store address passed, whatever its value
+     - no load commits that the address of a store, SC or AMO passed, whatever its value
    * - flush request
-     - cause 0 or 1 only, since no fence or atomic is dispatched
+     - cause 0 or 1, and cause 2 only once an op that runs the acquire check has been dispatched since reset
    * - conservative mode
      - no store-load flush request for a load that entered S1 after CONSERVATIVE was written as 1
    * - counters
-     - LOADS and STORES equal the loads and stores committed since reset
+     - LOADS and STORES equal the loads and stores committed since reset. LR, SC, AMOs and fences count in neither
    * - empty queues
      - after the program, held loads and stores are dispatched until ``dp_ready`` falls. Exactly ``SQ_ENTRIES`` stores and as many loads must be taken, and a flush then removes them
    * - progress
@@ -118,13 +135,13 @@ Checks
    * - addresses and data
      - a load address only for a live entry without one, a store address only for a live store, SC, AMO or LR without one, store data only for a live store, SC or AMO without it
    * - results
-     - writebacks for live loads not yet written back, no earlier than 4 cycles (5 for a line-crossing load) after the address of the same dispatch, one load on one pipe. Completions for live SQ ops not yet completed, after the address and the data (the address alone for a completion with an exception), no earlier than 3 cycles after the address and, without an exception, 2 after the data, and the older on ``cpl0``
+     - writebacks for live loads not yet written back, no earlier than 4 cycles (5 for a line-crossing load) after the address of the same dispatch, one load on one pipe. Completions for live SQ ops not yet completed, after the address and the data (the address alone for a completion with an exception), no earlier than 3 cycles after the address and, without an exception, 2 after the data, and the older on ``cpl0``. A fence, and an atomic without an exception, completes only on ``cpl0``, as the SQ head at ``rob_head`` with the store buffer empty when it needs the drain, and an atomic only after its request
    * - flush request
      - ``fr_rob`` names a live load that has its address, and ``fr_cause`` is not 3. The request stays until a flush at or older than ``fr_rob``, moves only to an older load, and in the cycle after such a flush is low or names another load
    * - flush of every entry
      - after a flush that leaves no entry except the ones committing in that cycle, the next cycle has no writeback, completion or flush request, and ``dp_ready`` is high
    * - core rules
-     - commits only of loads written back and SQ ops completed (stores without exception), no flush at or older than a committing op, no flush of an SC or AMO at the ROB head that did not complete with an exception
+     - commits only of loads written back and SQ ops completed (stores without exception), no flush at or older than a committing op, no flush of an SC or AMO at the ROB head that did not complete with an exception (a completion with an exception in the flush cycle counts)
    * - store buffer
      - with coalescing off, committed doublewords never exceed ``SB_ENTRIES``, and ``cm_ready`` is low when fewer than four entries are free
    * - L1D load ports
@@ -132,7 +149,7 @@ Checks
    * - store lanes
      - lane 0 keeps valid and payload until taken. Lane 1 keeps them while lane 0 is not taken, and its entry moves to lane 0 when lane 0 is taken alone. Lane 1 valid and taken only with lane 0
    * - atomic port
-     - valid and payload held until taken. The L1D model fails the test on any atomic request, since no atomic op is dispatched
+     - valid and payload held until taken. A new request only for the SQ head at ``rob_head``, of the head's kind, with its address (and data for SC and AMOs), with the store buffer empty, with no other request outstanding, and at most one per SQ entry. A response only while a request is outstanding (a property of the L1D model)
    * - registers
      - read data in the cycle after each read and at no other time
 
@@ -247,6 +264,45 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
 
 Each random test also draws its load share, idle rates, address and data delays, MSHR count, fill latency and backpressure from the seed. The list runs the random tests on several seeds, ``smoke``, ``rand_inline``, ``rand_mixed`` and ``rand_mixed_spec`` from random initial state (flag ``randinit``), and a set of random and directed tests in the reduced build (flag ``reduced``), where ``review_group_split`` uses SQ 2 for the tail.
 
+Atomics and fences
+~~~~~~~~~~~~~~~~~~
+
+These tests run in speculative mode. The ``model_`` tests are the protocol model cases below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``amo_functions``
+     - every AMO function on words (at both word offsets) and doublewords, with random aq and rl, each after a store of the old value and before a load of the address. Two of the three operand pairs per function have the sign bit set in only one of the two values. Each AMO must return the old value sign-extended and the load the function's result
+   * - ``lr_sc``
+     - LR and SC pairs (doubleword, and word with LR.aq and SC.rl) must succeed. An SC without a reservation, a second SC after a successful one, an SC of another line and the SC after it must fail. An SC after a store of this hart to the reserved line must succeed. Each LR must return the value in memory before it
+   * - ``sc_reservation_loss``
+     - an LR commits, then an invalidation (round 1) or eviction (round 2) of its line comes while the SC waits behind a held load. The SC must fail. An invalidation of another line (round 3) leaves the SC to succeed. Round 4 invalidates the line with a new value, and a younger load must return that value
+   * - ``atomic_exceptions``
+     - misaligned LR (cause 4), SC and AMOs (cause 6, one of them crossing a line), LR, SC and AMO on error lines (5, 7, 7), and an AMO and an LR with address faults. Exactly 9 exceptions, a request for each error-line atomic with an error answer and for the last AMO, and none for the others
+   * - ``amo_load_wait``
+     - younger loads overlapping an AMO, a word AMO (a word, a byte inside and a doubleword around it), a successful SC and a failing SC, with their addresses after the atomic's. While an older load holds the atomic off the head the loads must not write back, no writeback may come before the atomic's commit, and REPLAY_OVERLAP must rise by at least the number of loads
+   * - ``fence_acquire``
+     - for FENCE rw,rw, r,r and w,r, FENCE.TSO, LR, LR.aq, AMO.aq and SC.aq held off the head by an older load, a younger load of a remote line performs, an invalidation marks it, and the older load is then released. The load must be named by an acquire request no later than the op's completion and must return the new version. FLUSH_ORDER must then read 8
+   * - ``fence_litmus_sb``
+     - store buffering with ``fence w,r``: this hart stores x, fences and loads y, and the other hart (the coherence source) writes y, which is a remote line, and reads x from the L1D right after. 300 iterations with random address, data, commit and drain timing and the remote write 0 to 24 cycles after the load's dispatch. No iteration may have both harts read the old value, and at least one must have the other hart read the old x while the load was flushed by an acquire request
+   * - ``rand_atomic_spec``
+     - as ``rand_mixed_spec`` with 8% of ops LR, SC, AMOs and fences. At least 50 atomic requests must be made
+   * - ``model_fence_forward``
+     - a store, a held load, ``fence rw,rw`` and a load of the store's address that forwards, on a present and an absent line. After the store drains the other hart writes the address, and the held load is then released. The forwarded load must be named by an acquire request and return the new value
+   * - ``model_lr_load``
+     - LR x behind a held load, two loads of x that perform early, then SC x. The other hart writes x and the held load is released. The first load must be named by an acquire request by the LR's completion, the LR and both loads must return the new value, and the SC must succeed
+   * - ``model_amo_head_flush``
+     - an AMO.aq at the head is held from committing after its completion while the ROB asks for a flush at its position. The flush must be held back, the AMO sent once, and after the commit the flush is made at the next op, whose load must return the AMO's result
+   * - ``model_sc_remote``
+     - LR x commits, the SC's request is held on the atomic port, and the other hart writes x 2 or 1 cycles before, in, or 1 or 2 cycles after the cycle in which the L1D takes the SC, performing it in that cycle (rounds 1 to 5) or up to 3 cycles later. The SC must fail exactly when the write came before the step, and a younger load must return the other hart's value
+   * - ``model_fence_mark``
+     - a ``fence r,r`` is held off the head by an older load while a younger load of a remote line performs. The older load is released and the invalidation is sent 0 to 13 cycles later. When the invalidation comes three or more cycles before the fence's completion C, the load must be named by an acquire request by C and return the new version. The sweep must place the invalidation in C-3, whose mark is written in the cycle of the check, and in C-2
+   * - ``model_drain_invalidate``
+     - a store, ``fence rw,rw`` and a load of its address that forwards from the SQ (round 1) or from the store buffer (round 2). The store's drain and the other hart's write of the line happen in one cycle. The load must be named by an acquire request and return the other hart's value
+
 Reference-simulator traces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -289,7 +345,7 @@ Measurements
 Cover points
 ------------
 
-The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, and a flush that removes every entry. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
+The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, a flush that removes every entry, an acquire flush request, an atomic request held, an SC failure, an atomic error answer and a flush while an atomic request is held. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
 
 Readings of the specification
 -----------------------------
@@ -306,6 +362,7 @@ The testbench takes these readings where the specification leaves room.
 - A line-crossing load keeps one forward source. A store between the resolving store and the load that shares any byte with the load and was known at the load's search exempts the load, although it may cover only one half.
 - A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
 - The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
+- LOADS and STORES count only loads and stores, not LR, SC, AMOs or fences.
 
 Known issues among the tests
 ----------------------------
@@ -315,6 +372,8 @@ Known issues among the tests
 
    * - Test
      - Reason
+   * - the tests of atomics and fences above
+     - LR, SC, AMOs, fences and the acquire check are not built (:doc:`known_issues`), so these tests fail
    * - ``reset_traffic``
      - passes its own checks, but on some seeds the load pipe checker's response-timing assertion compares with a request accepted before a reset in the middle of traffic, whose response the reset L1D does not send, so the run ends with an error
 
@@ -330,8 +389,6 @@ These tests belong to parts that are not built and stand here as the plan for th
      - Planned tests
    * - predictor
      - the aliasing loop of target 4, a predicted load with its address in the cycle after dispatch, dispatch right after training, MDP_CLEAR and PRED_WAIT
-   * - LR, SC, AMOs and fences
-     - the atomic port model with reservations, SC failing after an invalidation, AMO and SC at the ROB head with the flush rule, LR acquire, fences with every predecessor and successor set, the acquire flush request, the ``fence w,r`` store-buffering litmus on two harts driven by the coherence source, and a load after an acquire seeing a version no older than the one current when the acquire completed
    * - coalescing
      - a drain check that accepts merged entries, random programs with COALESCE_DISABLE = 0
    * - control changes
@@ -340,7 +397,7 @@ These tests belong to parts that are not built and stand here as the plan for th
 Protocol model cases
 --------------------
 
-Each failing trace of the protocol models (:doc:`protocol_model`) is a directed test. The cases that need LR, SC, AMOs or fences wait for those parts, and the table names the test that covers each case today.
+Each failing trace of the protocol models (:doc:`protocol_model`) is a directed test, and the table names it.
 
 .. list-table::
    :header-rows: 1
@@ -348,18 +405,18 @@ Each failing trace of the protocol models (:doc:`protocol_model`) is a directed 
    * - Case
      - Test
    * - a store, a ``fence rw,rw`` and a load of the same address, the load forwarded before the store drained and another hart's write afterwards
-     - planned with fences
+     - ``model_fence_forward``
    * - an LR and a younger load of the same address, the line written by another hart in between
-     - planned with atomics
+     - ``model_lr_load``
    * - a flush at the position of an AMO with aq that is at the ROB head
-     - planned with atomics (checker)
+     - ``model_amo_head_flush`` and the port checker
    * - an SC accepted by the L1D while another hart writes the reserved line
-     - planned with atomics
+     - ``model_sc_remote``
    * - a load in the same dispatch group as an older store, with an older store of the same line in the SQ
      - ``review_group_split``
    * - a stale store-set entry that names an SQ index reused by a younger store
      - planned with the predictor
    * - a fence check in the cycle in which an invalidation mark is written
-     - planned with fences
+     - ``model_fence_mark``
    * - a drain and an invalidation of the same line in one cycle, followed by a fence
-     - planned with fences
+     - ``model_drain_invalidate``
