@@ -327,6 +327,7 @@ module chl_lsq_port_chk (
   integer sb_used;
   integer now;
   reg coalesce_off;
+  reg sb_tracked;
   reg atom_held;
   integer atom_out;
 
@@ -455,7 +456,6 @@ module chl_lsq_port_chk (
   reg flush_all;
   integer lq_left;
   integer sq_left;
-  reg sb_tracked;
 
   always_comb begin : checks
     integer i;
