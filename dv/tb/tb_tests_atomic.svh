@@ -1,8 +1,8 @@
   function automatic bit atomic_test_owns(string name);
     case (name)
       "amo_functions", "lr_sc", "sc_reservation_loss", "atomic_exceptions", "amo_load_wait", "fence_acquire",
-          "fence_litmus_sb", "rand_atomic_spec", "model_fence_forward", "model_lr_load", "model_amo_head_flush",
-          "model_sc_remote", "model_fence_mark", "model_drain_invalidate":
+          "fence_litmus_sb", "rand_atomic_spec", "rand_atomic_local_spec", "model_fence_forward", "model_lr_load",
+          "model_amo_head_flush", "model_sc_remote", "model_fence_mark", "model_drain_invalidate":
         return 1;
       default: return 0;
     endcase
@@ -433,15 +433,15 @@
     print_atomic_stats();
   endtask
 
-  task automatic t_rand_atomic();
+  task automatic t_rand_atomic(bit remote);
     noisy();
     make_pools(urand(3, 8), 2);
     add_page_pair();
-    make_remote(2);
+    if (remote) make_remote(2);
     presence_random();
     next_pos = urand(0, 511);
     pct_late_store = 25;
-    pct_remote_load = 15;
+    pct_remote_load = remote ? 15 : 0;
     pct_misaligned = 10;
     pml_cross = 8;
     pml_fault = 6;
@@ -560,10 +560,12 @@
     wait_done(amo);
     tick(10);
     if (flush_at != amo || st_head_deferred == 0) fail("setup: the flush at the AMO was not held back");
-    commit_limit = NEVER;
+    commit_limit = l1;
     wait_retired(amo);
     flush_at = l1;
-    while (flush_at >= 0) tick();
+    tick(2);
+    if (flush_at >= 0) fail("setup: no flush at the load after the AMO");
+    commit_limit = NEVER;
     wait_idle();
     if (requests_at(xa, ATOM_AMO) != 1)
       fail($sformatf("the AMO was sent to the L1D %0d times", requests_at(xa, ATOM_AMO)));
@@ -742,7 +744,8 @@
       "amo_load_wait": t_amo_load_wait();
       "fence_acquire": t_fence_acquire();
       "fence_litmus_sb": t_fence_litmus();
-      "rand_atomic_spec": t_rand_atomic();
+      "rand_atomic_spec": t_rand_atomic(1);
+      "rand_atomic_local_spec": t_rand_atomic(0);
       "model_fence_forward": t_model_fence_forward();
       "model_lr_load": t_model_lr_load();
       "model_amo_head_flush": t_model_amo_head_flush();
