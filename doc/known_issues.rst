@@ -39,7 +39,7 @@ These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``mak
 
    * - Test
      - Reason
-   * - ``amo_functions``, ``lr_sc``, ``sc_reservation_loss``, ``atomic_exceptions``, ``amo_load_wait``, ``rand_atomic_spec``
+   * - ``amo_functions``, ``lr_sc``, ``sc_reservation_loss``, ``atomic_exceptions``, ``amo_load_wait``, ``rand_atomic_spec``, ``rand_atomic_local_spec``
      - LR, SC and AMOs are not built, so no request reaches the atomic port and the ops never complete
    * - ``fence_acquire``, ``fence_litmus_sb``
      - fences and the acquire check are not built

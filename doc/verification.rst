@@ -47,7 +47,7 @@ A program is a list of loads and stores in program order. Random programs draw t
 
 Three small pools of lines are kept apart. Error lines, on which every L1D access reports an error, are only read. A forward from a store would hide the error, so the expected outcome of a load touching an error line is always cause 5. Remote lines are only read by the program and written by other harts (below). A non-aliasing program takes a new line for every op.
 
-Programs can also hold LR, SC and AMOs (word or doubleword, every AMO function, random aq and rl), FENCE with random predecessor and successor sets, and FENCE.TSO. Random atomics use the plain lines of the pool and, at the error-load rate, the error lines. An SC takes the address of the last LR in 70% of cases, a quarter of the misaligned rate of the other accesses is misaligned, and address faults come at the usual rate.
+Programs can also hold LR, SC and AMOs (word or doubleword, every AMO function, random aq and rl), FENCE with random predecessor and successor sets, and FENCE.TSO. Random atomics use the plain lines of the pool and, at the error-load rate, the error lines. An SC takes the address of the last LR in 70% of cases. Atomics are misaligned at a quarter of the rate of other accesses and take address faults at the same rate.
 
 The speculative random tests other than ``rand_nonalias_spec`` and ``rand_remote_spec`` add three lines around a page boundary: the last line of a page, the first line of the next page, and the first line of a third page. A line-crossing access that starts in the last line maps its second half to the third page (through ``ppn2``) in 60% of cases and to the next page otherwise, so second halves alias with plain accesses of both pages. A quarter of their stores get their address 4 to 24 cycles later than drawn, so that younger loads run ahead of them.
 
@@ -60,19 +60,19 @@ An op that completes with an exception is not committed. When it reaches the ROB
 
 The ROB never flushes at an SC or AMO that is at its head unless that op completed with an exception. A random or directed flush that would do so is held back and counted, and a directed one is made once the op has committed. An LR at the head may be flushed. Random flushes pick any dispatched op younger than the ops committing in that cycle, the oldest unretired op in a quarter of them, and sometimes a position between two memory ops. After the flush the younger ops are either dispatched again or replaced by new random ops. A flush request is answered by a flush at ``fr_rob`` 0 to 4 cycles after the ROB first sees it (0 is the cycle in which ``fr_valid`` rises), and the ops from ``fr_rob`` on are dispatched again. No op at or younger than a request is committed meanwhile. A request replaced by an older one restarts the delay.
 
-Atomics
-~~~~~~~
-
-The L1D model takes one request on the atomic port at a time (ready is low in 30% of cycles), performs it 0 to 2 cycles after taking it, and answers 1 to 6 cycles after performing it, in request order. LR sets the reservation on its line. SC writes only when the reservation names its line, and every SC clears it, as does an invalidation or eviction of the line. The stores of this hart leave it. Each step is applied to the L1D image and to the reference image together, after a check that both images agree on the bytes it touches. Since every older store has committed by then, a disagreement means the request went out before the store buffer drained. A word answer carries random upper bytes, so the unit itself must sign-extend.
-
-The completion of an LR, SC or AMO must carry the answer of the op's own request, which is the last request the L1D took: the old value sign-extended from the access size for LR and AMOs, and 0 or 1 for SC. A fence completes with 0. A misaligned LR takes cause 4 and a misaligned SC or AMO cause 6, with no request. On an error line the L1D model answers with ``l1at_rsp_err``, and the op takes cause 5 (LR) or 7 (SC, AMO).
-
-An op that runs the acquire check (a FENCE whose successor set contains R, FENCE.TSO, any LR, an SC or AMO with aq) runs it two cycles before its completion C, and the check counts the marks of invalidations transferred up to C-3. Once the op has committed, every later load of a remote line must return a version no older than the one current at the end of C-3.
-
 Remote writes
 ~~~~~~~~~~~~~
 
 Each byte of a remote line holds its initial image value XOR the version number of the line, which starts at 0. An invalidation of a remote line raises the version by one, up to 255, and rewrites the whole line in the L1D model at the end of the transfer cycle, so requests accepted in that cycle read the old version and later ones miss. An eviction leaves the value. A load of a remote line is not compared with the image, since its value depends on when it performed. Its bytes must decode to one version, no newer than the line's current version and no older than the version at its dispatch, and for each byte address the versions that committed loads return must never decrease in program order. Directed tests can also name one doubleword of any line and a new value for it, written with the next invalidation of that line.
+
+Atomics
+~~~~~~~
+
+The L1D model takes atomic requests with ready low in 30% of cycles, performs each 0 to 2 cycles after taking it, and answers 1 to 6 cycles after performing it, in request order. LR sets the reservation on its line. SC writes only when the reservation names its line, and every SC clears it, as does an invalidation or eviction of the line. The stores of this hart leave it. Each step is applied to the L1D image and to the reference image together, after a check that both images agree on the bytes it touches. Since every older store has committed by then, a disagreement means the request went out before the store buffer drained. A word answer carries random upper bytes, so the unit itself must sign-extend.
+
+The completion of an LR, SC or AMO must carry the answer of the op's own request, which is the last request the L1D took: the old value sign-extended from the access size for LR and AMOs, and 0 or 1 for SC. A fence completes with 0. A misaligned LR takes cause 4 and a misaligned SC or AMO cause 6, with no request. On an error line the L1D model answers with ``l1at_rsp_err``, and the op takes cause 5 (LR) or 7 (SC, AMO).
+
+An op that runs the acquire check (a FENCE whose successor set contains R, FENCE.TSO, any LR, an SC or AMO with aq) runs it two cycles before its completion C, and the check counts the marks of invalidations transferred up to C-3. Once the op has committed, every later load of a remote line must return a version no older than the one current at the end of C-3.
 
 Checks
 ------
@@ -290,6 +290,8 @@ These tests run in speculative mode. The ``model_`` tests are the protocol model
      - store buffering with ``fence w,r``: this hart stores x, fences and loads y, and the other hart (the coherence source) writes y, which is a remote line, and reads x from the L1D right after. 300 iterations with random address, data, commit and drain timing and the remote write 0 to 24 cycles after the load's dispatch. No iteration may have both harts read the old value, and at least one must have the other hart read the old x while the load was flushed by an acquire request
    * - ``rand_atomic_spec``
      - as ``rand_mixed_spec`` with 8% of ops LR, SC, AMOs and fences. At least 50 atomic requests must be made
+   * - ``rand_atomic_local_spec``
+     - the same without remote lines, so no value changes behind the program and the acquire check decides nothing
    * - ``model_fence_forward``
      - a store, a held load, ``fence rw,rw`` and a load of the store's address that forwards, on a present and an absent line. After the store drains the other hart writes the address, and the held load is then released. The forwarded load must be named by an acquire request and return the new value
    * - ``model_lr_load``
