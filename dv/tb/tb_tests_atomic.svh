@@ -382,6 +382,7 @@
   task automatic t_fence_litmus();
     int iterations = 300;
     int outcome[4] = '{default: 0};
+    int caught = 0;
     make_pools(2, 0);
     make_remote(4);
     all_present();
@@ -397,6 +398,7 @@
       int sent;
       int count;
       int ver;
+      int t0;
       bit seen_x;
       bit seen_y;
       if (v == l1_dw(longint'(xa >> 3))) v = ~v;
@@ -405,6 +407,7 @@
       addr_delay_max = urand(1, 6);
       data_delay_max = urand(1, 10);
       if (!mshr_pending(y)) line_present[y] = pct(80);
+      t0 = cyc;
       st = push_store(xa, SIZE_DOUBLE, v);
       void'(push_fence(0, 0, 1, 1, 0));
       ld = push_load(ya, SIZE_DOUBLE, 0);
@@ -421,15 +424,15 @@
       wait_retired(ld);
       seen_y = load_version(ld) >= ver;
       outcome[{seen_x, seen_y}]++;
+      if (!seen_x && fr_first(ld, t0, FLUSH_ACQUIRE) >= 0) caught++;
       if (!seen_x && !seen_y)
         fail($sformatf("litmus iteration %0d: both harts read the old value (store in cycle %0d of the drain, remote write in cycle %0d, load version %0d)",
                        it, prog[slot(st)].t_drain[0], sent, load_version(ld)));
     end
     wait_idle();
-    $display("litmus: %0d iterations of store buffering with fence w,r, outcomes (x seen, y seen): 00 %0d, 01 %0d, 10 %0d, 11 %0d, acquire flush requests %0d",
-             iterations, outcome[0], outcome[1], outcome[2], outcome[3], st_fr[FLUSH_ACQUIRE]);
-    if (outcome[1] == 0 || st_fr[FLUSH_ACQUIRE] == 0)
-      fail("no iteration had the other hart read x before the store drained while the load was marked");
+    $display("litmus: %0d iterations of store buffering with fence w,r, outcomes (x seen, y seen): 00 %0d, 01 %0d, 10 %0d, 11 %0d, %0d loads flushed by the fence while the other hart read the old x",
+             iterations, outcome[0], outcome[1], outcome[2], outcome[3], caught);
+    if (caught == 0) fail("no iteration had the other hart read the old x while the load was flushed by the fence");
     print_atomic_stats();
   endtask
 
