@@ -39,12 +39,36 @@ These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``mak
 
    * - Test
      - Reason
-   * - ``amo_functions``, ``lr_sc``, ``sc_reservation_loss``, ``atomic_exceptions``, ``amo_load_wait``, ``rand_atomic_spec``, ``rand_atomic_local_spec``
-     - LR, SC and AMOs are not built, so no request reaches the atomic port and the ops never complete
-   * - ``fence_acquire``, ``fence_litmus_sb``
-     - fences and the acquire check are not built
-   * - ``model_fence_forward``, ``model_lr_load``, ``model_amo_head_flush``, ``model_sc_remote``, ``model_fence_mark``, ``model_drain_invalidate``
-     - the protocol model cases need LR, SC, AMOs, fences or the acquire check, which are not built
+   * - ``amo_functions``
+     - LR, SC and AMOs are not built. No request reaches the atomic port, the first AMO never completes and the watchdog ends the run
+   * - ``lr_sc``
+     - the first LR never completes
+   * - ``sc_reservation_loss``
+     - the first LR never completes
+   * - ``atomic_exceptions``
+     - the misaligned LR never completes, since the unit raises no exception for it
+   * - ``amo_load_wait``
+     - the AMO never completes
+   * - ``fence_acquire``
+     - fences and the acquire check are not built, so the first fence never completes
+   * - ``fence_litmus_sb``
+     - the fence of the first iteration never completes
+   * - ``rand_atomic_spec``
+     - the first LR, SC or AMO of the program never completes
+   * - ``rand_atomic_local_spec``
+     - the first LR, SC or AMO of the program never completes
+   * - ``model_fence_forward``
+     - the fence never completes
+   * - ``model_lr_load``
+     - the loads after the LR wait for it although an LR overlaps no load, and the LR never completes
+   * - ``model_amo_head_flush``
+     - the AMO never completes
+   * - ``model_sc_remote``
+     - the first LR never completes
+   * - ``model_fence_mark``
+     - the fence never completes
+   * - ``model_drain_invalidate``
+     - the fence never completes
 
 Targets
 -------
