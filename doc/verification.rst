@@ -297,9 +297,9 @@ These tests run in speculative mode. The ``model_`` tests are the protocol model
    * - ``model_lr_load``
      - LR x behind a held load, two loads of x that perform early, then SC x. The other hart writes x and the held load is released. The first load must be named by an acquire request by the LR's completion, the LR and both loads must return the new value, and the SC must succeed
    * - ``model_amo_head_flush``
-     - an AMO.aq at the head is held from committing after its completion while the ROB asks for a flush at its position. The flush must be held back, the AMO sent once, and after the commit the flush is made at the next op, whose load must return the AMO's result
+     - an AMO.aq at the head is held from committing after its completion while the ROB asks for a flush at its position. The flush must be held back and the AMO sent once. After the commit the flush is made at the next op, and the later load of the AMO's address must return the AMO's result
    * - ``model_sc_remote``
-     - LR x commits, the SC's request is held on the atomic port, and the other hart writes x 2 or 1 cycles before, in, or 1 or 2 cycles after the cycle in which the L1D takes the SC, performing it in that cycle (rounds 1 to 5) or up to 3 cycles later. The SC must fail exactly when the write came before the step, and a younger load must return the other hart's value
+     - LR x commits, the SC's request is held on the atomic port, and the other hart writes x 2 or 1 cycles before, in, or 1 or 2 cycles after the cycle in which the L1D takes the SC, performing it in that cycle (rounds 1 to 5) or 0 to 3 cycles later (rounds 6 to 8). The SC must fail exactly when the write came before the step, and a younger load must return the other hart's value
    * - ``model_fence_mark``
      - a ``fence r,r`` is held off the head by an older load while a younger load of a remote line performs. The older load is released and the invalidation is sent 0 to 13 cycles later. When the invalidation comes three or more cycles before the fence's completion C, the load must be named by an acquire request by C and return the new version. The sweep must place the invalidation in C-3, whose mark is written in the cycle of the check, and in C-2
    * - ``model_drain_invalidate``
