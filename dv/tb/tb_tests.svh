@@ -191,7 +191,7 @@
 
   task automatic wait_sent(int s, int limit = 300);
     int t0 = cyc;
-    while (!prog[slot(s)].addr_sent || (prog[slot(s)].is_store && !prog[slot(s)].data_sent && !prog[slot(s)].data_hold)) begin
+    while (!prog[slot(s)].addr_sent || (takes_data(s) && !prog[slot(s)].data_sent && !prog[slot(s)].data_hold)) begin
       if (cyc - t0 > limit) fail($sformatf("op %0d not sent after %0d cycles", s, limit));
       tick();
     end
