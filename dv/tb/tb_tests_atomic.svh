@@ -335,8 +335,9 @@
       int v0;
       int sent;
       int f;
+      int lr = -1;
       line_present[y] = 1;
-      if (round == 7) void'(push_lr(at(2, 8), SIZE_DOUBLE));
+      if (round == 7) lr = push_lr(at(2, 8), SIZE_DOUBLE);
       holder = push_load(at(0, 8 * round), SIZE_DOUBLE, 0);
       case (round)
         0: a = push_fence(0, 1, 1, 1, 1);
@@ -356,6 +357,9 @@
       hold(ld);
       if (takes_addr(a)) wait_sent(a);
       else wait_disp(ld);
+
+      // the LR that reserves for the SC is an acquire op of its own
+      if (lr >= 0) wait_retired(lr);
       let_addr(ld);
       wait_done(ld);
       v0 = remote_version[y];
