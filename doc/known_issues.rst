@@ -33,16 +33,51 @@ Checks not run yet
 
    * - Check
      - State
-   * - directed tests of the protocol model cases that need atomics or fences (:doc:`verification`, Protocol model cases)
-     - waiting for an L1D atomic model in the top-level testbench
-   * - LR, SC, AMOs and fences in the top-level testbench
-     - not run. The testbench dispatches none of them and its L1D model refuses atomic requests. The atomic unit runs alone in its own testbench, and the store queue parts (the head ready bit, the result on ``cpl0``, the completion of a faulting or misaligned atomic, no search match and no reverse search for an LR, the wait of a younger load on an SC or AMO) and the acquire check have bound assertions that no test reaches yet
-   * - deliberate faults in ``chl_atomic``
-     - not drawn, because the mutant script runs its faults against the top-level tests, which dispatch no atomics or fences
    * - predicted waits, training and the clear of the predictor at the ports
      - no top-level test yet. In every test the bound checker of ``chl_mdp`` compares each lookup with a reference copy of the table, and the replay checker checks the training outputs at every store-load request
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
+
+Failing tests
+-------------
+
+These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``make test`` without failing it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``amo_functions``
+     - LR, SC and AMOs are not built. No request reaches the atomic port, the first AMO never completes and the watchdog ends the run
+   * - ``lr_sc``
+     - the first LR never completes
+   * - ``sc_reservation_loss``
+     - the first LR never completes
+   * - ``atomic_exceptions``
+     - the misaligned LR never completes, since the unit raises no exception for it
+   * - ``amo_load_wait``
+     - the AMO never completes
+   * - ``fence_acquire``
+     - fences and the acquire check are not built, so the first fence never completes
+   * - ``fence_litmus_sb``
+     - the fence of the first iteration never completes
+   * - ``rand_atomic_spec``
+     - the first LR, SC or AMO of the program never completes
+   * - ``rand_atomic_local_spec``
+     - the first LR, SC or AMO of the program never completes
+   * - ``model_fence_forward``
+     - the fence never completes
+   * - ``model_lr_load``
+     - the loads after the LR wait for it although an LR overlaps no load, and the LR never completes
+   * - ``model_amo_head_flush``
+     - the AMO never completes
+   * - ``model_sc_remote``
+     - the first LR never completes
+   * - ``model_fence_mark``
+     - the fence never completes
+   * - ``model_drain_invalidate``
+     - the fence never completes
 
 Targets
 -------
