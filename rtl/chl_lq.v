@@ -5,14 +5,12 @@ module chl_lq (
     alloc_lq_idx0,
     alloc_lq_rob0,
     alloc_lq_op0,
-    alloc_lq_pcidx0,
     alloc_lq_sqpos0,
     alloc_lq_mask0,
     alloc_lq_we1,
     alloc_lq_idx1,
     alloc_lq_rob1,
     alloc_lq_op1,
-    alloc_lq_pcidx1,
     alloc_lq_sqpos1,
     alloc_lq_mask1,
     alloc_lq_commit,
@@ -137,14 +135,12 @@ module chl_lq (
   input [LQ_IDX_W-1:0] alloc_lq_idx0;
   input [ROB_POS_W-1:0] alloc_lq_rob0;
   input [OP_W-1:0] alloc_lq_op0;
-  input [MDP_IDX_W-1:0] alloc_lq_pcidx0;
   input [SQ_PTR_W-1:0] alloc_lq_sqpos0;
   input [SQ_ENTRIES-1:0] alloc_lq_mask0;
   input alloc_lq_we1;
   input [LQ_IDX_W-1:0] alloc_lq_idx1;
   input [ROB_POS_W-1:0] alloc_lq_rob1;
   input [OP_W-1:0] alloc_lq_op1;
-  input [MDP_IDX_W-1:0] alloc_lq_pcidx1;
   input [SQ_PTR_W-1:0] alloc_lq_sqpos1;
   input [SQ_ENTRIES-1:0] alloc_lq_mask1;
   input [LQ_ENTRIES-1:0] alloc_lq_commit;
@@ -316,7 +312,6 @@ module chl_lq (
   wire [LQ_ENTRIES-1:0] lq_valid;
   wire [LQ_ENTRIES*LQ_STATE_W-1:0] lq_state;
   wire [LQ_ENTRIES*OP_W-1:0] lq_op;
-  wire [LQ_ENTRIES*MDP_IDX_W-1:0] lq_pcidx;
   wire [LQ_ENTRIES*SQ_PTR_W-1:0] lq_sqpos;
   wire [LQ_ENTRIES*SQ_ENTRIES-1:0] lq_mask;
   wire [LQ_ENTRIES*LINE_W-1:0] lq_line;
@@ -380,7 +375,6 @@ module chl_lq (
       reg [LQ_STATE_W-1:0] state;
       reg [ROB_POS_W-1:0] rob;
       reg [OP_W-1:0] op;
-      reg [MDP_IDX_W-1:0] pcidx;
       reg [SQ_PTR_W-1:0] sqpos;
       reg [SQ_ENTRIES-1:0] mask;
       reg [LINE_W-1:0] line;
@@ -537,7 +531,6 @@ module chl_lq (
         if (alloc0 | alloc1) begin
           rob <= alloc0 ? alloc_lq_rob0 : alloc_lq_rob1;
           op <= alloc0 ? alloc_lq_op0 : alloc_lq_op1;
-          pcidx <= alloc0 ? alloc_lq_pcidx0 : alloc_lq_pcidx1;
           sqpos <= alloc0 ? alloc_lq_sqpos0 : alloc_lq_sqpos1;
         end
         if (record_0 | record_1) begin
@@ -558,7 +551,6 @@ module chl_lq (
       assign lq_state[e*LQ_STATE_W+:LQ_STATE_W] = state;
       assign lq_rob[e*ROB_POS_W+:ROB_POS_W] = rob;
       assign lq_op[e*OP_W+:OP_W] = op;
-      assign lq_pcidx[e*MDP_IDX_W+:MDP_IDX_W] = pcidx;
       assign lq_sqpos[e*SQ_PTR_W+:SQ_PTR_W] = sqpos;
       assign lq_mask[e*SQ_ENTRIES+:SQ_ENTRIES] = mask;
       assign lq_line[e*LINE_W+:LINE_W] = line;

@@ -5,12 +5,10 @@ module chl_sq (
     alloc_sq_idx0,
     alloc_sq_rob0,
     alloc_sq_op0,
-    alloc_sq_pcidx0,
     alloc_sq_we1,
     alloc_sq_idx1,
     alloc_sq_rob1,
     alloc_sq_op1,
-    alloc_sq_pcidx1,
     alloc_sq_head,
     alloc_sq_commit,
     sa_valid,
@@ -130,12 +128,10 @@ module chl_sq (
   input [SQ_IDX_W-1:0] alloc_sq_idx0;
   input [ROB_POS_W-1:0] alloc_sq_rob0;
   input [OP_W-1:0] alloc_sq_op0;
-  input [MDP_IDX_W-1:0] alloc_sq_pcidx0;
   input alloc_sq_we1;
   input [SQ_IDX_W-1:0] alloc_sq_idx1;
   input [ROB_POS_W-1:0] alloc_sq_rob1;
   input [OP_W-1:0] alloc_sq_op1;
-  input [MDP_IDX_W-1:0] alloc_sq_pcidx1;
   input [SQ_PTR_W-1:0] alloc_sq_head;
   input [SQ_ENTRIES-1:0] alloc_sq_commit;
 
@@ -326,7 +322,7 @@ module chl_sq (
   integer entry;
 
   // unused for now: the pc index (predictor), the head wrap bit
-  wire sq_unused_inputs = ^{alloc_sq_pcidx0, alloc_sq_pcidx1, alloc_sq_head[SQ_IDX_W]};
+  wire sq_unused_inputs = alloc_sq_head[SQ_IDX_W];
 
   // port readies
   always @(posedge clk or negedge rst_n) begin

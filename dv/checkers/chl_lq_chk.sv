@@ -5,14 +5,12 @@ module chl_lq_chk (
     alloc_lq_idx0,
     alloc_lq_rob0,
     alloc_lq_op0,
-    alloc_lq_pcidx0,
     alloc_lq_sqpos0,
     alloc_lq_mask0,
     alloc_lq_we1,
     alloc_lq_idx1,
     alloc_lq_rob1,
     alloc_lq_op1,
-    alloc_lq_pcidx1,
     alloc_lq_sqpos1,
     alloc_lq_mask1,
     alloc_lq_commit,
@@ -164,14 +162,12 @@ module chl_lq_chk (
   input [LQ_IDX_W-1:0] alloc_lq_idx0;
   input [ROB_POS_W-1:0] alloc_lq_rob0;
   input [OP_W-1:0] alloc_lq_op0;
-  input [MDP_IDX_W-1:0] alloc_lq_pcidx0;
   input [SQ_PTR_W-1:0] alloc_lq_sqpos0;
   input [SQ_ENTRIES-1:0] alloc_lq_mask0;
   input alloc_lq_we1;
   input [LQ_IDX_W-1:0] alloc_lq_idx1;
   input [ROB_POS_W-1:0] alloc_lq_rob1;
   input [OP_W-1:0] alloc_lq_op1;
-  input [MDP_IDX_W-1:0] alloc_lq_pcidx1;
   input [SQ_PTR_W-1:0] alloc_lq_sqpos1;
   input [SQ_ENTRIES-1:0] alloc_lq_mask1;
   input [LQ_ENTRIES-1:0] alloc_lq_commit;
@@ -923,14 +919,12 @@ bind chl_lq chl_lq_chk #(
     .alloc_lq_idx0(alloc_lq_idx0),
     .alloc_lq_rob0(alloc_lq_rob0),
     .alloc_lq_op0(alloc_lq_op0),
-    .alloc_lq_pcidx0(alloc_lq_pcidx0),
     .alloc_lq_sqpos0(alloc_lq_sqpos0),
     .alloc_lq_mask0(alloc_lq_mask0),
     .alloc_lq_we1(alloc_lq_we1),
     .alloc_lq_idx1(alloc_lq_idx1),
     .alloc_lq_rob1(alloc_lq_rob1),
     .alloc_lq_op1(alloc_lq_op1),
-    .alloc_lq_pcidx1(alloc_lq_pcidx1),
     .alloc_lq_sqpos1(alloc_lq_sqpos1),
     .alloc_lq_mask1(alloc_lq_mask1),
     .alloc_lq_commit(alloc_lq_commit),

@@ -5,12 +5,10 @@ module chl_sq_chk (
     alloc_sq_idx0,
     alloc_sq_rob0,
     alloc_sq_op0,
-    alloc_sq_pcidx0,
     alloc_sq_we1,
     alloc_sq_idx1,
     alloc_sq_rob1,
     alloc_sq_op1,
-    alloc_sq_pcidx1,
     alloc_sq_head,
     alloc_sq_commit,
     sa_valid,
@@ -124,12 +122,10 @@ module chl_sq_chk (
   input [SQ_IDX_W-1:0] alloc_sq_idx0;
   input [ROB_POS_W-1:0] alloc_sq_rob0;
   input [OP_W-1:0] alloc_sq_op0;
-  input [MDP_IDX_W-1:0] alloc_sq_pcidx0;
   input alloc_sq_we1;
   input [SQ_IDX_W-1:0] alloc_sq_idx1;
   input [ROB_POS_W-1:0] alloc_sq_rob1;
   input [OP_W-1:0] alloc_sq_op1;
-  input [MDP_IDX_W-1:0] alloc_sq_pcidx1;
   input [SQ_PTR_W-1:0] alloc_sq_head;
   input [SQ_ENTRIES-1:0] alloc_sq_commit;
 
@@ -848,12 +844,10 @@ bind chl_sq chl_sq_chk #(
     .alloc_sq_idx0(alloc_sq_idx0),
     .alloc_sq_rob0(alloc_sq_rob0),
     .alloc_sq_op0(alloc_sq_op0),
-    .alloc_sq_pcidx0(alloc_sq_pcidx0),
     .alloc_sq_we1(alloc_sq_we1),
     .alloc_sq_idx1(alloc_sq_idx1),
     .alloc_sq_rob1(alloc_sq_rob1),
     .alloc_sq_op1(alloc_sq_op1),
-    .alloc_sq_pcidx1(alloc_sq_pcidx1),
     .alloc_sq_head(alloc_sq_head),
     .alloc_sq_commit(alloc_sq_commit),
     .sa_valid(sa_valid),
