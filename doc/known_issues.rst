@@ -3,27 +3,22 @@ Known issues
 
 Each line is a feature of the specification that is not built yet, a check that is not run yet, or a target that is missed or not measured, with its reason.
 
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - State
-
 Failing tests
 -------------
+
+These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``make test`` without failing it.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - State
-   * - ``flush_wait_s3``
-     - fails in every round. A load in S1 in the cycle N of an older store's address that goes to a wait in S3 (N+2, or N+3 for a line-crossing load), after a refused request or a miss, gets no store-load flush request, although the specification keeps it a candidate of that store. The load reissues and returns the right value, so only the request and its count in FLUSH_STORE_LOAD are missing
-   * - ``coalesce_pair``, ``coalesce_toggle``, ``coalesce_forward``, ``rand_coalesce_spec``, ``rand_coalesce_dense_spec``
-     - fail, because the store buffer does not merge (coalescing is not built). The first lane transfer of a doubleword that two stores wrote carries only the older store's bytes
+   * - ``coalesce_pair``, ``coalesce_toggle``, ``coalesce_forward``, ``rand_coalesce_spec`` (seeds 1 and 2), ``rand_coalesce_dense_spec`` (seeds 1 and 2)
+     - fail in both simulators. The testbench's drain model was written before the merge rules of the store buffer were specified and merges where the specification does not (for example into one of the four entries at the head). ``coalesce_forward`` also ends with a load that gets no result within 200 cycles, not yet traced to the testbench or the RTL
+   * - ``model_fence_mark``
+     - fails in the team simulator only, because its sweep never places the invalidation two or three cycles before the fence completion, so the cases it exists for are not reached
+   * - ``rand_atomic_local_spec`` (seed 2)
+     - fails in the team simulator only. A load that hits the L1D is not written back four cycles after its address, not yet traced to the testbench's expectation or the RTL
 
 Checks not run yet
 ------------------
@@ -37,47 +32,6 @@ Checks not run yet
      - no top-level test yet. In every test the bound checker of ``chl_mdp`` compares each lookup with a reference copy of the table, and the replay checker checks the training outputs at every store-load request
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
-
-Failing tests
--------------
-
-These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``make test`` without failing it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``amo_functions``
-     - LR, SC and AMOs are not built. No request reaches the atomic port, the first AMO never completes and the watchdog ends the run
-   * - ``lr_sc``
-     - the first LR never completes
-   * - ``sc_reservation_loss``
-     - the first LR never completes
-   * - ``atomic_exceptions``
-     - the misaligned LR never completes, since the unit raises no exception for it
-   * - ``amo_load_wait``
-     - the AMO never completes
-   * - ``fence_acquire``
-     - fences and the acquire check are not built, so the first fence never completes
-   * - ``fence_litmus_sb``
-     - the fence of the first iteration never completes
-   * - ``rand_atomic_spec``
-     - the first LR, SC or AMO of the program never completes
-   * - ``rand_atomic_local_spec``
-     - the first LR, SC or AMO of the program never completes
-   * - ``model_fence_forward``
-     - the fence never completes
-   * - ``model_lr_load``
-     - the loads after the LR wait for it although an LR overlaps no load, and the LR never completes
-   * - ``model_amo_head_flush``
-     - the AMO never completes
-   * - ``model_sc_remote``
-     - the first LR never completes
-   * - ``model_fence_mark``
-     - the fence never completes
-   * - ``model_drain_invalidate``
-     - the fence never completes
 
 Targets
 -------
