@@ -10,6 +10,21 @@ sims="sim verilator"
 limit=${TEST_TIMEOUT:-600}
 suites=()
 
+# build defines of a test line's flags
+config_defines() {
+  case ",$1," in *,reduced,*) echo +define+CHL_REDUCED ;; esac
+  case ",$1," in *,mdp0,*) echo +define+CHL_MDP_EN=0 ;; esac
+  case ",$1," in *,coal0,*) echo +define+CHL_SB_COALESCE=0 ;; esac
+}
+
+config_name() {
+  local name=full
+  case ",$1," in *,reduced,*) name=reduced ;; esac
+  case ",$1," in *,mdp0,*) name=$name-mdp0 ;; esac
+  case ",$1," in *,coal0,*) name=$name-coal0 ;; esac
+  echo "$name"
+}
+
 # one run of one test, called back through xargs
 if [ "${1:-}" = --run-one ]; then
   shift
@@ -38,7 +53,7 @@ if [ "${1:-}" = --run-one ]; then
         command+=($random_state)
         ;;
     esac
-    case ",$flags," in *,reduced,*) command+=(+define+CHL_REDUCED) ;; esac
+    command+=($(config_defines "$flags"))
     (cd "$dir" && timeout "$limit" "${command[@]}" -F "$list" --top "$top" "${plusargs[@]}") \
       > "$log" 2>&1 < /dev/null || status=$?
     error_pattern=$SIM_ERROR
@@ -87,6 +102,7 @@ for sim in $sims; do
 done
 
 # parse the lists
+flag_words='known|randinit|reduced|mdp0|coal0'
 runs=()
 bad=0
 declare -A builds=()
@@ -104,13 +120,12 @@ for suite in "${suites[@]}"; do
     case $line in '' | '#'*) continue ;; esac
     read -r name seed flags extra <<< "$line"
     if ! [[ $name =~ ^[A-Za-z0-9_]+$ && $seed =~ ^[0-9]+$ && -z ${extra:-} \
-      && ${flags:-known} =~ ^(known|randinit|reduced)(,(known|randinit|reduced))*$ ]]; then
+      && ${flags:-known} =~ ^($flag_words)(,($flag_words))*$ ]]; then
       echo "$test_list: cannot parse: $line"
       bad=$((bad + 1))
       continue
     fi
-    config=full
-    case ",${flags:-}," in *,reduced,*) config=reduced ;; esac
+    config=$(config_name "${flags:-}")
     for sim in $sims; do
       dir=$build/$sim/$top/${name}_$seed${flags:+_${flags//,/_}}
       binary=-
@@ -137,8 +152,8 @@ if command -v ccache > /dev/null; then
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 fi
 build_one() {
-  local file_list=$1 top=$2 config=$3 dir=$4 defines=()
-  [ "$config" = reduced ] && defines=(+define+CHL_REDUCED)
+  local file_list=$1 top=$2 config=$3 dir=$4 defines
+  defines=($(config_defines "${config//-/,}"))
   mkdir -p "$dir"
   verilator --binary --timing --assert -Wno-fatal --x-initial unique -j "$jobs" \
     --top-module "$top" --Mdir "$dir" -o "V$top" -F "$file_list" "${defines[@]}" \

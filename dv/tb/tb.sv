@@ -202,7 +202,8 @@ module tb;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
     mem_salt = urand64();
-    $display("test %s seed %0d lq %0d sq %0d sb %0d", test_name, seed, LQ_ENTRIES, SQ_ENTRIES, SB_ENTRIES);
+    $display("test %s seed %0d lq %0d sq %0d sb %0d mdp_en %0d sb_coalesce %0d", test_name, seed, LQ_ENTRIES, SQ_ENTRIES,
+             SB_ENTRIES, MDP_EN, SB_COALESCE);
     #1 rst_n = 1'b0;
     run_test();
     pass();

@@ -11,8 +11,16 @@ package tb_pkg;
   localparam int SB_ENTRIES = 16;
   localparam int MDP_ENTRIES = 1024;
 `endif
+`ifdef CHL_MDP_EN
+  localparam int MDP_EN = `CHL_MDP_EN;
+`else
   localparam int MDP_EN = 1;
+`endif
+`ifdef CHL_SB_COALESCE
+  localparam int SB_COALESCE = `CHL_SB_COALESCE;
+`else
   localparam int SB_COALESCE = 1;
+`endif
 
 `include "chl_defs.vh"
 `include "chl_age.vh"
