@@ -1,5 +1,618 @@
+  // pcs of the aliasing pair and of unrelated ops, outside the random pool
+  localparam bit [63:0] MDP_PC_STORE = 64'h8000_2404;
+  localparam bit [63:0] MDP_PC_LOAD = 64'h8000_3a58;
+  localparam bit [63:0] MDP_PC_OTHER = 64'h8000_51f0;
+  localparam int LOOP_STORE_DELAY = 10;
+
+  // aliasing loop, one store and one load of its address per iteration
+  int loop_first;
+  int loop_count;
+  int loop_hit[];
+  int loop_log_next;
+  int loop_retired;
+  int loop_waited;
+  int loop_first_request;
+  int loop_killed_at_first;
+  int loop_redispatched_hits;
+  int loop_redispatched_first;
+  int loop_hits_from;
+  int loop_late_hits;
+  int loop_pushed;
+
+  function automatic bit [PA_W-1:0] loop_addr(int iteration);
+    return at((iteration / 8) % 4, 8 * (iteration % 8));
+  endfunction
+
+  function automatic void push_iteration(int iteration);
+    bit [PA_W-1:0] a = loop_addr(iteration);
+    bit [1:0] size = 2'(urand(0, 3));
+    int st = push_store(a, SIZE_DOUBLE, urand64());
+    int ld = push_load(a + PA_W'(nbytes(size) * urand(0, 8 / nbytes(size) - 1)), size, 1'($urandom));
+    prog[slot(st)].pc = MDP_PC_STORE;
+    prog[slot(st)].addr_delay = LOOP_STORE_DELAY;
+    prog[slot(st)].data_delay = urand(1, 3);
+    prog[slot(ld)].pc = MDP_PC_LOAD;
+    prog[slot(ld)].addr_delay = 1;
+  endfunction
+
+  function automatic int loop_iteration(int s);
+    if (s < loop_first || s >= loop_first + 2 * loop_count) return -1;
+    return (s - loop_first) / 2;
+  endfunction
+
+  function automatic void loop_count_request(fr_rec_t r);
+    for (int s = ret_seq; s < gen_seq; s++) begin
+      int iteration;
+      if (prog[slot(s)].is_store || prog[slot(s)].rob != r.rob) continue;
+      iteration = loop_iteration(s);
+      if (iteration < 0) return;
+      if (loop_first_request < 0) begin
+        loop_first_request = r.cyc;
+        loop_killed_at_first = disp_seq - s - 1;
+      end else if (prog[slot(s)].t_disp > loop_first_request) begin
+        if (loop_redispatched_hits == 0) loop_redispatched_first = iteration;
+        loop_redispatched_hits++;
+      end
+      loop_hit[iteration]++;
+      if (iteration >= loop_hits_from) loop_late_hits++;
+      return;
+    end
+  endfunction
+
+  // store-load flush requests by the iteration of the load they name
+  function automatic void loop_scan();
+    while (loop_log_next < fr_log.size()) begin
+      if (fr_log[loop_log_next].cause == FLUSH_STORE_LOAD) loop_count_request(fr_log[loop_log_next]);
+      loop_log_next += 1;
+    end
+
+    // a load of the loop that retired after searching before its store's address must have waited for it
+    while (loop_retired < ret_seq) begin
+      int s = loop_retired;
+      loop_retired += 1;
+      if (loop_iteration(s) < 0 || prog[slot(s)].is_store) continue;
+      if (prog[slot(s - 1)].t_addr > prog[slot(s)].t_addr) loop_waited += 1;
+    end
+  endfunction
+
+  task automatic run_loop(int iterations, int max_hits = NEVER, int hits_from = 0);
+    int t0 = cyc;
+    loop_first = gen_seq;
+    loop_count = iterations;
+    loop_hit = new[iterations];
+    loop_log_next = fr_log.size();
+    loop_retired = ret_seq;
+    loop_waited = 0;
+    loop_first_request = -1;
+    loop_killed_at_first = -1;
+    loop_redispatched_hits = 0;
+    loop_redispatched_first = -1;
+    loop_hits_from = hits_from;
+    loop_late_hits = 0;
+    loop_pushed = 0;
+    if (budget < cyc + 40 * iterations + 20000) budget = cyc + 40 * iterations + 20000;
+    while (loop_pushed < iterations || !program_idle()) begin
+      while (loop_pushed < iterations && gen_seq - disp_seq < 8) begin
+        push_iteration(loop_pushed);
+        loop_pushed += 1;
+      end
+      tick();
+      loop_scan();
+      if (cyc - t0 > 40 * iterations + 10000) fail("aliasing loop did not finish");
+      if (loop_late_hits > max_hits) return;
+    end
+    tick(2);
+    loop_scan();
+  endtask
+
+  function automatic int hits_between(int first, int last);
+    int n = 0;
+    for (int i = first; i <= last && i < loop_count; i++) n += loop_hit[i];
+    return n;
+  endfunction
+
+  function automatic int iterations_hit(int first, int last);
+    int n = 0;
+    for (int i = first; i <= last && i < loop_count; i++) n += int'(loop_hit[i] > 0);
+    return n;
+  endfunction
+
+  function automatic int first_hit();
+    for (int i = 0; i < loop_count; i++) if (loop_hit[i] > 0) return i;
+    return -1;
+  endfunction
+
+  function automatic bit [31:0] ctrl_blind();
+    return ctrl_mode() | (1 << CTRL_MDP_DISABLE_BIT);
+  endfunction
+
+  task automatic need_predictor();
+    if (!MDP_EN) fail($sformatf("%s needs a build with MDP_EN = 1", test_name));
+  endtask
+
+  task automatic read_pred_wait(output int value);
+    bit [31:0] v;
+    reg_read(REG_CNT_PRED_WAIT, v);
+    value = int'(v);
+  endtask
+
+  // the predictor learns the pair, or without one every iteration violates
+  task automatic learn();
+    run_loop(30);
+    if (MDP_EN && !ctrl_value[CTRL_MDP_DISABLE_BIT]) begin
+      if (first_hit() < 0) fail("setup: the aliasing loop made no violation to learn from");
+      if (hits_between(10, 29) > 0)
+        fail($sformatf("predictor still let %0d loads of the aliasing pair violate in iterations 10 to 29",
+                       hits_between(10, 29)));
+    end else if (iterations_hit(0, 29) < 27)
+      fail($sformatf("without prediction only %0d of 30 loop iterations violated", iterations_hit(0, 29)));
+  endtask
+
+  task automatic loop_setup();
+    make_pools(4, 0);
+    all_present();
+  endtask
+
+  // blind loop, which must violate far above the target
+  task automatic loop_blind(int iterations);
+    int waits_before;
+    int waits_after;
+    int hits;
+    int rate;
+    read_pred_wait(waits_before);
+    run_loop(iterations);
+    hits = hits_between(1000, iterations - 1);
+    rate = (1000 * hits) / (iterations - 1000);
+    $display("target 4, no prediction (%s): %0d violations in %0d iterations after the first 1000",
+             MDP_EN ? string'("MDP_DISABLE = 1") : "MDP_EN = 0", hits, iterations - 1000);
+    if (rate < 500)
+      fail($sformatf("loop without prediction made only %0d violations per 1000 iterations, so it does not test the predictor",
+                     rate));
+    tick(2);
+    read_pred_wait(waits_after);
+    if (waits_after != waits_before) fail($sformatf("PRED_WAIT rose by %0d without prediction", waits_after - waits_before));
+  endtask
+
+  // target 4
+  task automatic t_mdp_loop();
+    int iterations = 21000;
+    int allowed = (iterations - 1000) / 1000;
+    int hits;
+    int requests;
+    int waits;
+    bit [31:0] flushes;
+    loop_setup();
+    if (MDP_EN) reg_write(REG_CTRL, ctrl_blind());
+    loop_blind(3000);
+    if (!MDP_EN) return;
+
+    // from reset with the predictor
+    end_checks(1, 0);
+    start();
+    loop_setup();
+    requests = st_fr[FLUSH_STORE_LOAD];
+    run_loop(iterations, allowed - 1, 1000);
+    hits = hits_between(1000, iterations - 1);
+    if (loop_pushed < iterations)
+      fail($sformatf("target 4 missed: %0d violations after the first 1000 iterations, run stopped at iteration %0d",
+                     hits, loop_pushed));
+    $display("target 4: %0d violations in %0d iterations after the first 1000 (%0d in the first 1000)", hits,
+             iterations - 1000, hits_between(0, 999));
+    if (hits > allowed - 1)
+      fail($sformatf("target 4 missed: %0d violations in %0d iterations after the first 1000, fewer than %0d needed",
+                     hits, iterations - 1000, allowed));
+    tick(2);
+    read_pred_wait(waits);
+    reg_read(REG_CNT_FLUSH_STORE_LOAD, flushes);
+    $display("target 4: PRED_WAIT %0d, FLUSH_STORE_LOAD %0d, %0d loads searched before their store's address and retired",
+             waits, flushes, loop_waited);
+    if (waits < loop_waited)
+      fail($sformatf("PRED_WAIT is %0d, but %0d loads searched before their store's address and retired", waits,
+                     loop_waited));
+    if (int'(flushes) != st_fr[FLUSH_STORE_LOAD] - requests)
+      fail($sformatf("FLUSH_STORE_LOAD is %0d, %0d store-load requests were seen", flushes,
+                     st_fr[FLUSH_STORE_LOAD] - requests));
+  endtask
+
+  // design review: the loads and stores killed by the first flush come back predicted
+  task automatic t_mdp_redispatch();
+    need_predictor();
+    loop_setup();
+    group_full = 1;
+    run_loop(300);
+    if (loop_first_request < 0) fail("setup: the aliasing loop made no violation");
+    if (loop_killed_at_first < 2)
+      fail($sformatf("setup: only %0d younger ops were dispatched when the first violation was requested",
+                     loop_killed_at_first));
+    $display("redispatch: first violation in iteration %0d with %0d younger ops in flight, %0d violations of loads dispatched after it",
+             first_hit(), loop_killed_at_first, loop_redispatched_hits);
+    if (loop_redispatched_hits > 0)
+      fail($sformatf("load of iteration %0d, dispatched after the first store-load flush request, violated again",
+                     loop_redispatched_first));
+  endtask
+
+  // a trained pair, with the predicted load's address in the cycle after dispatch
+  task automatic t_mdp_addr_next();
+    int waits_before;
+    int waits_after;
+    need_predictor();
+    loop_setup();
+    learn();
+    for (int round = 0; round < 6; round++) begin
+      int kind = round % 3;
+      bit [PA_W-1:0] a = at(round % 4, 8 * round);
+      int st;
+      int ld;
+      int late;
+      read_pred_wait(waits_before);
+      commit_limit = gen_seq;
+      st = push_store(a, SIZE_DOUBLE, urand64());
+      prog[slot(st)].pc = MDP_PC_STORE;
+      if (kind == 2) prog[slot(st)].addr_hold = 1;
+      else wait_sent(st);
+      wait_disp(st);
+      tick(2);
+      ld = push_load(kind == 1 ? a + 8 : a, 2'(urand(0, 3)), 1'($urandom));
+      prog[slot(ld)].pc = MDP_PC_LOAD;
+      prog[slot(ld)].port = round % 2;
+      wait_sent(ld);
+      if (prog[slot(ld)].t_addr != prog[slot(ld)].t_disp + 1) fail("setup: load address not sent in the cycle after dispatch");
+      if (kind == 2) begin
+        tick(20);
+        if (prog[slot(ld)].done) fail("predicted load written back while its store had no address");
+        let_addr(st);
+        wait_sent(st);
+        wait_done(ld, 50);
+        late = prog[slot(ld)].t_done - prog[slot(st)].t_addr;
+        if (late < 6 || late > 7)
+          fail($sformatf("predicted load written back %0d cycles after its store's address, expected 6 or 7", late));
+      end else begin
+        wait_done(ld, 50);
+        if (prog[slot(ld)].t_done != prog[slot(ld)].t_addr + 4)
+          fail($sformatf("predicted load %s, address in D+1 (cycle %0d), written back in cycle %0d, expected %0d",
+                         kind == 0 ? string'("covered by its predicted store") : "beside its predicted store",
+                         prog[slot(ld)].t_addr, prog[slot(ld)].t_done, prog[slot(ld)].t_addr + 4));
+      end
+      commit_limit = NEVER;
+      wait_idle();
+      tick(2);
+      read_pred_wait(waits_after);
+      if (waits_after - waits_before != int'(kind == 2))
+        fail($sformatf("PRED_WAIT rose by %0d for a load that %s", waits_after - waits_before,
+                       kind == 2 ? string'("waited once for its store") : "did not wait"));
+      $display("address in D+1: round %0d, %s, written back %0d cycles after its address", round,
+               kind == 0 ? string'("store address known, forward") :
+               kind == 1 ? string'("store address known, L1D hit") : "store address late",
+               prog[slot(ld)].t_done - prog[slot(ld)].t_addr);
+    end
+  endtask
+
+  // cycles counted as the clear timer counts them, the first cycle after reset being one
+  task automatic wait_count(int count);
+    while (cyc - reset_first_cycle + 1 < count) tick();
+  endtask
+
+  task automatic loop_kept(string when);
+    run_loop(10);
+    if (hits_between(0, 9) > 0) fail($sformatf("predictor forgot the pair %s", when));
+  endtask
+
+  task automatic loop_forgot(string when);
+    run_loop(10);
+    if (loop_hit[0] == 0) fail($sformatf("predictor still knew the pair %s", when));
+  endtask
+
+  function automatic bit count_below(int count);
+    return cyc - reset_first_cycle + 1 < count;
+  endfunction
+
+  // clears at every multiple of MDP_CLEAR cycles after reset, none at MDP_CLEAR 0
+  task automatic t_mdp_clear();
+    int interval = 5000;
+    need_predictor();
+    loop_setup();
+    reg_write(REG_MDP_CLEAR, interval);
+    learn();
+
+    // the loop that finds the pair forgotten also teaches it again
+    for (int k = 1; k <= 2; k++) begin
+      if (!count_below(k * interval - 600)) fail("setup: learning ran too close to the clear");
+      wait_count(k * interval - 400);
+      loop_kept($sformatf("before the clear due at cycle %0d after reset", k * interval));
+      if (!count_below(k * interval)) fail("setup: loop ran into the clear");
+      wait_count(k * interval + 100);
+      loop_forgot($sformatf("after the clear due at cycle %0d after reset", k * interval));
+    end
+    reg_write(REG_MDP_CLEAR, 0);
+    wait_count(3 * interval + 100);
+    loop_kept("with MDP_CLEAR at 0");
+    $display("mdp clear: MDP_CLEAR %0d, pair kept before and forgotten after cycles %0d and %0d after reset, kept past %0d with MDP_CLEAR 0",
+             interval, interval, 2 * interval, 3 * interval);
+    reg_write(REG_MDP_CLEAR, MDP_CLEAR_RESET);
+  endtask
+
+  // a store and a load of the pair, each allocated in its own mode, the store address held
+  task automatic mode_round(bit store_blind, bit load_blind, bit expect_wait);
+    int st;
+    int ld;
+    int waits_before;
+    int waits_after;
+    int requests = st_fr[FLUSH_STORE_LOAD];
+    read_pred_wait(waits_before);
+    commit_limit = gen_seq;
+    reg_write(REG_CTRL, store_blind ? ctrl_blind() : ctrl_mode());
+    st = push_store(at(0, 40), SIZE_DOUBLE, urand64());
+    prog[slot(st)].pc = MDP_PC_STORE;
+    prog[slot(st)].addr_hold = 1;
+    wait_disp(st);
+    reg_write(REG_CTRL, load_blind ? ctrl_blind() : ctrl_mode());
+    ld = push_load(at(0, 40), SIZE_DOUBLE, 0);
+    prog[slot(ld)].pc = MDP_PC_LOAD;
+    prog[slot(ld)].addr_hold = 1;
+    wait_disp(ld);
+    reg_write(REG_CTRL, load_blind ? ctrl_mode() : ctrl_blind());
+    let_addr(ld);
+    wait_sent(ld);
+    tick(15);
+    if (expect_wait && prog[slot(ld)].done)
+      fail($sformatf("load allocated with MDP_DISABLE = %0d did not wait for its set's store allocated with MDP_DISABLE = %0d",
+                     load_blind, store_blind));
+    if (!expect_wait && !prog[slot(ld)].done)
+      fail($sformatf("load allocated with MDP_DISABLE = 1 waited after the bit was cleared"));
+    let_addr(st);
+    commit_limit = NEVER;
+    wait_idle();
+    tick(2);
+    read_pred_wait(waits_after);
+    if (waits_after - waits_before != int'(expect_wait))
+      fail($sformatf("PRED_WAIT rose by %0d, %0d loads waited", waits_after - waits_before, expect_wait));
+    if (!expect_wait && st_fr[FLUSH_STORE_LOAD] == requests) fail("load that ran ahead of its store was not flushed");
+    reg_write(REG_CTRL, ctrl_mode());
+  endtask
+
+  // MDP_DISABLE stops prediction of loads allocated while it is set, and training goes on
+  task automatic t_mdp_disable();
+    int waits_before;
+    int waits_after;
+    need_predictor();
+    loop_setup();
+    learn();
+    reg_write(REG_CTRL, ctrl_blind());
+    read_pred_wait(waits_before);
+    run_loop(20);
+    tick(2);
+    read_pred_wait(waits_after);
+    $display("mdp disable: %0d of 20 iterations violated with MDP_DISABLE = 1, PRED_WAIT rose by %0d",
+             iterations_hit(0, 19), waits_after - waits_before);
+    if (iterations_hit(0, 19) < 18)
+      fail($sformatf("only %0d of 20 iterations violated with MDP_DISABLE = 1", iterations_hit(0, 19)));
+    if (waits_after != waits_before) fail($sformatf("PRED_WAIT rose by %0d with MDP_DISABLE = 1", waits_after - waits_before));
+
+    reg_write(REG_CTRL, ctrl_mode());
+    waits_before = waits_after;
+    run_loop(30);
+    tick(2);
+    read_pred_wait(waits_after);
+    $display("mdp disable: %0d violations in 30 iterations after MDP_DISABLE was cleared, PRED_WAIT rose by %0d",
+             hits_between(0, 29), waits_after - waits_before);
+    if (hits_between(0, 29) > 0) fail("loads of the pair violated after MDP_DISABLE was cleared");
+    if (loop_waited < 20) fail($sformatf("setup: only %0d loads searched before their store's address", loop_waited));
+    if (waits_after - waits_before < loop_waited)
+      fail($sformatf("PRED_WAIT rose by %0d, %0d loads searched before their store's address", waits_after - waits_before,
+                     loop_waited));
+
+    // the mode of the load's allocation decides, and a store joins its set in either mode
+    mode_round(0, 0, 1);
+    mode_round(1, 0, 1);
+    mode_round(0, 1, 0);
+  endtask
+
+  // PRED_WAIT against the loads that waited for a predicted store
+  task automatic t_pred_wait();
+    int rounds = 6;
+    int waited = 0;
+    int flushes = 0;
+    int expect_flushes = 0;
+    int waits_before;
+    int waits_after;
+    loop_setup();
+    learn();
+    read_pred_wait(waits_before);
+    for (int round = 0; round < rounds; round++) begin
+      int kind = round % 3;
+      bit [PA_W-1:0] a = at(round % 4, 8 * (7 - round));
+      int earlier = -1;
+      int st;
+      int covering = -1;
+      int ld;
+      int other;
+      int requests = st_fr[FLUSH_STORE_LOAD];
+      commit_limit = gen_seq;
+
+      // kind 1 adds a covering store outside the set, kind 2 an older store of the set
+      if (kind == 2) earlier = push_store(a, SIZE_DOUBLE, urand64());
+      st = push_store(a, SIZE_DOUBLE, urand64());
+      if (kind == 1) covering = push_store(a, SIZE_DOUBLE, urand64());
+      ld = push_load(a, SIZE_WORD, 1'($urandom));
+      other = push_load(at((round + 1) % 4, 8 * (7 - round)), SIZE_DOUBLE, 0);
+      if (earlier >= 0) begin
+        prog[slot(earlier)].pc = MDP_PC_STORE;
+        prog[slot(earlier)].addr_hold = 1;
+      end
+      prog[slot(st)].pc = MDP_PC_STORE;
+      prog[slot(st)].addr_hold = 1;
+      if (covering >= 0) prog[slot(covering)].pc = MDP_PC_OTHER;
+      prog[slot(ld)].pc = MDP_PC_LOAD;
+      prog[slot(other)].pc = MDP_PC_OTHER;
+      wait_sent(ld);
+      wait_sent(other);
+      if (covering >= 0) wait_sent(covering);
+      tick(15);
+      if (!prog[slot(other)].done) fail("load outside the store set waited for an older store without an address");
+      if (MDP_EN && prog[slot(ld)].done) fail("predicted load written back while a store of its set had no address");
+      if (!MDP_EN && !prog[slot(ld)].done) fail("load waited for a store without an address in a build without the predictor");
+
+      // the younger store of the set first, so that a predicted load waits a second time
+      let_addr(st);
+      if (earlier >= 0) begin
+        tick(15);
+        if (MDP_EN && prog[slot(ld)].done)
+          fail("predicted load written back while the older store of its set had no address");
+        let_addr(earlier);
+      end
+      commit_limit = NEVER;
+      wait_idle();
+      if (MDP_EN) waited += kind == 2 ? 2 : 1;
+      else if (kind != 1) expect_flushes++;
+      if (st_fr[FLUSH_STORE_LOAD] > requests) flushes++;
+    end
+    tick(2);
+    read_pred_wait(waits_after);
+    $display("pred wait: %0d predicted waits, PRED_WAIT rose by %0d, %0d rounds flushed a load", waited,
+             waits_after - waits_before, flushes);
+    if (waits_after - waits_before != waited)
+      fail($sformatf("PRED_WAIT rose by %0d, loads waited %0d times", waits_after - waits_before, waited));
+    if (flushes != expect_flushes)
+      fail($sformatf("%0d rounds flushed a load, %0d expected", flushes, expect_flushes));
+
+    // wrap
+    if (MDP_EN) begin
+      int st;
+      int ld;
+      reg_write(REG_CNT_PRED_WAIT, 32'hffff_ffff);
+      st = push_store(at(0, 0), SIZE_DOUBLE, urand64());
+      ld = push_load(at(0, 0), SIZE_DOUBLE, 0);
+      prog[slot(st)].pc = MDP_PC_STORE;
+      prog[slot(st)].addr_delay = 20;
+      prog[slot(ld)].pc = MDP_PC_LOAD;
+      wait_idle();
+      tick(2);
+      reg_expect(REG_CNT_PRED_WAIT, 0, "PRED_WAIT wrap");
+    end
+  endtask
+
+  // stores to a new index until the SQ tail reaches target
+  task automatic fill_sq_to(int target);
+    int count = (target - int'(dp_sq0_idx) + SQ_ENTRIES) % SQ_ENTRIES;
+    for (int i = 0; i < count; i++) begin
+      int s = push_store(at(3, 8 * (i % 8)), SIZE_DOUBLE, urand64());
+      prog[slot(s)].pc = MDP_PC_OTHER;
+    end
+    wait_idle();
+    tick();
+    if (int'(dp_sq0_idx) != target) fail($sformatf("setup: SQ tail at %0d, not %0d", dp_sq0_idx, target));
+  endtask
+
+  // protocol model case: a stale store-set entry names an SQ index that a younger store now holds
+  task automatic t_mdp_stale_index();
+    loop_setup();
+    learn();
+
+    // an older store of the set without an address holds the load, so the pair is predicted
+    begin
+      int st;
+      int ld;
+      commit_limit = gen_seq;
+      st = push_store(at(2, 0), SIZE_DOUBLE, urand64());
+      ld = push_load(at(1, 0), SIZE_DOUBLE, 0);
+      prog[slot(st)].pc = MDP_PC_STORE;
+      prog[slot(st)].addr_hold = 1;
+      prog[slot(ld)].pc = MDP_PC_LOAD;
+      wait_sent(ld);
+      tick(15);
+      if (MDP_EN && prog[slot(ld)].done) fail("setup: load of the pair did not wait for an older store of its set");
+      if (!MDP_EN && !prog[slot(ld)].done) fail("load waited for an older store in a build without the predictor");
+      let_addr(st);
+      commit_limit = NEVER;
+      wait_idle();
+    end
+
+    for (int round = 0; round < 3; round++) begin
+      int x;
+      int k;
+      int ld;
+      int young;
+      x = push_store(at(round % 3, 16), SIZE_DOUBLE, urand64());
+      prog[slot(x)].pc = MDP_PC_STORE;
+      wait_idle();
+      k = prog[slot(x)].idx;
+      fill_sq_to(k);
+
+      // rounds 0 and 1 put the younger store in the load's own group, round 2 in the next group
+      if (round == 2) group_max = 1;
+      else group_full = 1;
+      ld = push_load(at(1, 24 + 8 * round), SIZE_DOUBLE, 0);
+      young = push_store(at(1, 24 + 8 * round), SIZE_DOUBLE, urand64());
+      prog[slot(ld)].pc = MDP_PC_LOAD;
+      prog[slot(young)].pc = round == 0 ? MDP_PC_OTHER : MDP_PC_STORE;
+      prog[slot(young)].addr_hold = 1;
+      wait_disp(young);
+      group_max = 4;
+      group_full = 0;
+      if (prog[slot(young)].idx != k)
+        fail($sformatf("setup: younger store in SQ %0d, the set's last store was in SQ %0d", prog[slot(young)].idx, k));
+      if (round < 2 && prog[slot(young)].t_disp != prog[slot(ld)].t_disp) fail("setup: load and store not in one group");
+      if (round == 2 && prog[slot(young)].t_disp == prog[slot(ld)].t_disp) fail("setup: load and store in one group");
+      wait_sent(ld);
+      tick(30);
+      if (!prog[slot(ld)].done)
+        fail($sformatf("load waits on SQ %0d, which its set's last store left and a younger store took", k));
+      $display("stale index: round %0d, SQ %0d reused by a younger store, load written back %0d cycles after its address",
+               round, k, prog[slot(ld)].t_done - prog[slot(ld)].t_addr);
+      let_addr(young);
+      wait_idle();
+    end
+  endtask
+
+  // register fields in every build
+  task automatic t_regs_fields();
+    bit [31:0] build;
+    bit [31:0] clear_values[5];
+    bit [31:0] v;
+    clear_values = '{0, 1, 32'hffff_ffff, 32'h8000_0000, $urandom};
+    build = (LQ_ENTRIES << BUILD_LQ_LSB) | (SQ_ENTRIES << BUILD_SQ_LSB) | (SB_ENTRIES << BUILD_SB_LSB) |
+        (MDP_EN << BUILD_MDP_EN_BIT) | (SB_COALESCE << BUILD_COALESCE_BIT) | (BUILD_VERSION << BUILD_VERSION_LSB);
+    reg_read(REG_BUILD, v);
+    $display("build: BUILD %h, MDP_EN %0d, SB_COALESCE %0d", v, v[BUILD_MDP_EN_BIT], v[BUILD_COALESCE_BIT]);
+    if (v !== build) fail($sformatf("BUILD reads %h, this build gives %h", v, build));
+
+    for (int value = 0; value < 8; value++) begin
+      reg_write(REG_CTRL, 32'(value));
+      reg_expect(REG_CTRL, 32'(value), "CTRL bits 2:0");
+    end
+    foreach (clear_values[i]) begin
+      reg_write(REG_MDP_CLEAR, clear_values[i]);
+      reg_expect(REG_MDP_CLEAR, clear_values[i], "MDP_CLEAR");
+    end
+    reg_write(REG_BUILD, ~build);
+    reg_expect(REG_BUILD, build, "BUILD after a write");
+    reg_write(REG_BUILD, 0);
+    reg_expect(REG_BUILD, build, "BUILD after a write");
+    v = $urandom;
+    reg_write(REG_CNT_PRED_WAIT, v);
+    reg_expect(REG_CNT_PRED_WAIT, v, "PRED_WAIT write");
+
+    // reset restores every field
+    reg_write(REG_CTRL, 32'h6);
+    reg_write(REG_MDP_CLEAR, 32'h1234);
+    do_reset();
+    reg_expect(REG_CTRL, 0, "CTRL after reset");
+    reg_expect(REG_MDP_CLEAR, MDP_CLEAR_RESET, "MDP_CLEAR after reset");
+    reg_expect(REG_CNT_PRED_WAIT, 0, "PRED_WAIT after reset");
+    reg_expect(REG_BUILD, build, "BUILD after reset");
+    reg_write(REG_CTRL, ctrl_mode());
+
+    // a short program in the build's reset mode
+    make_pools(4, 0);
+    all_present();
+    run_random(200);
+  endtask
+
   function automatic bit mdp_test_owns(string name);
     case (name)
+      "mdp_loop", "mdp_redispatch", "mdp_addr_next", "mdp_clear", "mdp_disable", "pred_wait", "mdp_stale_index",
+          "regs_fields":
+      return 1;
       default: return 0;
     endcase
   endfunction
@@ -10,6 +623,14 @@
 
   task automatic run_mdp_test(string name);
     case (name)
+      "mdp_loop": t_mdp_loop();
+      "mdp_redispatch": t_mdp_redispatch();
+      "mdp_addr_next": t_mdp_addr_next();
+      "mdp_clear": t_mdp_clear();
+      "mdp_disable": t_mdp_disable();
+      "pred_wait": t_pred_wait();
+      "mdp_stale_index": t_mdp_stale_index();
+      "regs_fields": t_regs_fields();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
