@@ -31,6 +31,31 @@ Checks not run yet
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
 
+Failing tests
+-------------
+
+These tests are marked ``known`` in the test list, so their failure does not fail ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - State
+   * - ``mdp_loop``
+     - fails because the predictor is not built. The loop keeps violating about once per iteration, so the run stops at the 20th violation after the first 1,000 iterations
+   * - ``mdp_redispatch``
+     - fails because the predictor is not built. The load of the iteration after the first violation violates again after it is dispatched again
+   * - ``mdp_addr_next``
+     - fails because the predictor is not built, so the aliasing pair is not learned
+   * - ``mdp_clear``
+     - fails because the predictor is not built, so the aliasing pair is not learned
+   * - ``mdp_disable``
+     - fails because the predictor is not built, so the aliasing pair is not learned
+   * - ``pred_wait``
+     - fails in the default and the ``coal0`` build because the predictor is not built, so the aliasing pair is not learned. It passes in the builds without the predictor
+   * - ``mdp_stale_index``
+     - fails in the default and the reduced build because the predictor is not built, so the aliasing pair is not learned. It passes in the build without the predictor
+
 Targets
 -------
 
@@ -40,6 +65,6 @@ Targets
    * - Target
      - State
    * - below one violation per 1,000 iterations of an aliasing loop with the predictor
-     - not measured, because the predictor is not built
+     - missed, because the predictor is not built. ``make test`` (``mdp_loop``) counts 1,107 violations per 1,000 iterations with MDP_DISABLE set and stops the run with the predictor enabled at the 20th violation after the first 1,000 iterations
    * - 400 MHz at the ASAP7 slow corner
      - missed. ``make synth`` at full size gives a worst setup slack of -186 ps in static timing with a 50 ps setup margin (118 failing endpoints), while its estimate of the layout meets the clock with 14 ps to spare. The failing paths run from the L1D response of S3 through the A2 filter into the flush request register, from the SQ head pointer through the commit shift into the store buffer entries, and from store data through the reissue pick into the LQ state (-21 ps). No layout has been run

@@ -247,6 +247,38 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
 
 Each random test also draws its load share, idle rates, address and data delays, MSHR count, fill latency and backpressure from the seed. The list runs the random tests on several seeds, ``smoke``, ``rand_inline``, ``rand_mixed`` and ``rand_mixed_spec`` from random initial state (flag ``randinit``), and a set of random and directed tests in the reduced build (flag ``reduced``), where ``review_group_split`` uses SQ 2 for the tail.
 
+Predictor tests
+~~~~~~~~~~~~~~~
+
+The predictor tests run one aliasing loop. Each iteration is a doubleword store and a younger load of a random size inside it, the store at PC 0x8000_2404 and the load at PC 0x8000_3A58, whose table indices differ at both table sizes. The store address is sent 10 cycles after dispatch and its data 1 to 3 cycles after, and the load address in the cycle after dispatch, so a load that is not predicted runs ahead of its store and is flushed. Iteration i uses doubleword i mod 8 of pool line (i / 8) mod 4, and every line is present. A violation is a store-load flush request, counted for the iteration of the load that it names. Ops outside the pair use PC 0x8000_51F0. Most tests first learn the pair: 30 iterations from reset, of which at least one must violate and none of the last 20, or without prediction at least 27 must violate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and check
+   * - ``mdp_loop``
+     - 3,000 iterations with MDP_DISABLE set, which must make at least 500 violations per 1,000 iterations after the first 1,000 and leave PRED_WAIT unchanged. Then, from reset and with the predictor, 21,000 iterations, which must make fewer than 20 violations after the first 1,000 (target 4). The run stops at the 20th. PRED_WAIT must be at least the number of retired loads whose address came before their store's address, and FLUSH_STORE_LOAD must equal the number of store-load requests seen. Without the predictor only the first part runs, with CTRL at its reset value
+   * - ``mdp_redispatch``
+     - 300 iterations from reset in full dispatch groups. At least two younger ops must be in flight when the first violation is requested, and no load dispatched after that request may be named by another store-load request
+   * - ``mdp_addr_next``
+     - after learning, a store of the set and then a load of the pair with its address in the cycle after its dispatch, alternating the pipes. When the store address is already known the load must write back 4 cycles after its address, whether the store covers it or lies in the next doubleword, and PRED_WAIT must stay. When the store address is held the load must not write back for 20 cycles, must write back 6 or 7 cycles after the store address, and PRED_WAIT must rise by 1
+   * - ``mdp_clear``
+     - MDP_CLEAR is set to 5,000 just after reset and the pair is learned. A run of 10 iterations from cycle 4,600 after reset must not violate, and one from cycle 5,100 must violate in its first iteration. The same holds around cycle 10,000. With MDP_CLEAR then written as 0, a run from cycle 15,100 must not violate
+   * - ``mdp_disable``
+     - after learning, at least 18 of 20 iterations must violate with MDP_DISABLE set and PRED_WAIT must stay. After the bit is cleared none of 30 iterations may violate, and PRED_WAIT must rise at least once for every load that searched before its store's address. Three rounds then change MDP_DISABLE between the allocation of a held store of the set, the allocation of a load of its address and that load's address transfer. The load must wait and raise PRED_WAIT by 1 exactly when it was allocated with the bit clear, whatever the store saw, and a load that does not wait must be flushed
+   * - ``pred_wait``
+     - after learning, six rounds with a held store of the set, a load of the pair and a load outside the set. Two rounds add a store outside the set between the held store and the load that covers the load, and two add an older store of the set, also held and released after the younger one. The load outside the set must write back while the stores are held and the predicted load must not. PRED_WAIT must rise by 1, 1 and 2 in the three kinds of round, and then wrap from 0xFFFF_FFFF to 0. Without the predictor no load may wait, PRED_WAIT must stay, and the rounds without the covering store must flush their load
+   * - ``mdp_stale_index``
+     - after learning, a load of the pair must wait for an older held store of the set (without the predictor, it must not). Then in three rounds a store of the set commits from SQ k, stores outside the set bring the tail round to k, and a load of the pair and a younger store at SQ k follow. The younger store is outside the set, of the set in the load's group, or of the set in the next group, and its address is held. The load must write back within 30 cycles of its address
+   * - ``regs_fields``
+     - BUILD of the build under test, every value of CTRL bits 2:0, MDP_CLEAR at 0, 1, 0xFFFF_FFFF, 0x8000_0000 and a random value, BUILD after two writes, a PRED_WAIT write, and CTRL, MDP_CLEAR, PRED_WAIT and BUILD after a reset that follows writes. Then 200 random ops
+
+Builds
+~~~~~~
+
+The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait`` and ``mdp_stale_index``, to show that no load is predicted.
+
 Reference-simulator traces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -282,6 +314,12 @@ Measurements
    * - throughput (target 3)
      - ``throughput``
      - ``throughput: P% of two-load, one-store slots``
+   * - violations of the aliasing loop (target 4)
+     - ``mdp_loop``
+     - ``target 4: N violations in M iterations after the first 1000``
+   * - violations of the same loop without prediction
+     - ``mdp_loop``
+     - ``target 4, no prediction``, with the number of violations in the 2,000 iterations after the first 1,000
    * - latency under random traffic
      - every test
      - ``stats:`` lines with the loads checked at 4 cycles and the histogram of address-to-writeback cycles
@@ -306,6 +344,8 @@ The testbench takes these readings where the specification leaves room.
 - A line-crossing load keeps one forward source. A store between the resolving store and the load that shares any byte with the load and was known at the load's search exempts the load, although it may cover only one half.
 - A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
 - The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
+- A predicted load whose store address is transferred in cycle A is picked in A+1 or A+2, so it writes back in A+6 or A+7.
+- A store-load request that an older one replaces still counts as a violation of the load it named.
 
 Known issues among the tests
 ----------------------------
@@ -317,6 +357,8 @@ Known issues among the tests
      - Reason
    * - ``reset_traffic``
      - passes its own checks, but on some seeds the load pipe checker's response-timing assertion compares with a request accepted before a reset in the middle of traffic, whose response the reset L1D does not send, so the run ends with an error
+   * - the predictor tests marked ``known`` in the list
+     - fail while the predictor is not built (:doc:`known_issues`)
 
 Not built yet
 -------------
@@ -328,8 +370,6 @@ These tests belong to parts that are not built and stand here as the plan for th
 
    * - Feature
      - Planned tests
-   * - predictor
-     - the aliasing loop of target 4, a predicted load with its address in the cycle after dispatch, dispatch right after training, MDP_CLEAR and PRED_WAIT
    * - LR, SC, AMOs and fences
      - the atomic port model with reservations, SC failing after an invalidation, AMO and SC at the ROB head with the flush rule, LR acquire, fences with every predecessor and successor set, the acquire flush request, the ``fence w,r`` store-buffering litmus on two harts driven by the coherence source, and a load after an acquire seeing a version no older than the one current when the acquire completed
    * - coalescing
@@ -358,7 +398,7 @@ Each failing trace of the protocol models (:doc:`protocol_model`) is a directed 
    * - a load in the same dispatch group as an older store, with an older store of the same line in the SQ
      - ``review_group_split``
    * - a stale store-set entry that names an SQ index reused by a younger store
-     - planned with the predictor
+     - ``mdp_stale_index``
    * - a fence check in the cycle in which an invalidation mark is written
      - planned with fences
    * - a drain and an invalidation of the same line in one cycle, followed by a fence
