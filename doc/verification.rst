@@ -268,7 +268,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
    * - ``mdp_disable``
      - after learning, at least 18 of 20 iterations must violate with MDP_DISABLE set and PRED_WAIT must stay. After the bit is cleared none of 30 iterations may violate, and PRED_WAIT must rise at least once for every load that searched before its store's address. Three rounds then change MDP_DISABLE between the allocation of a held store of the set, the allocation of a load of its address and that load's address transfer. The load must wait and raise PRED_WAIT by 1 exactly when it was allocated with the bit clear, whatever the store saw, and a load that does not wait must be flushed
    * - ``pred_wait``
-     - after learning, six rounds with a held store of the set, a load of the pair and a load outside the set. Two rounds add a store outside the set between the held store and the load that covers the load, and two add an older store of the set, also held and released after the younger one. The load outside the set must write back while the stores are held and the predicted load must not. PRED_WAIT must rise by 1, 1 and 2 in the three kinds of round, and then wrap from 0xFFFF_FFFF to 0. Without the predictor no load may wait, PRED_WAIT must stay, and the rounds without the covering store must flush their load
+     - after learning, eight rounds with a held store of the set, a load of the pair and a load outside the set. Two rounds add a store outside the set between the held store and the load that covers the load, two add an older store of the set, also held and released after the younger one, and two use an 8-byte load at line offset 60 behind a store at offset 56. The load outside the set must write back while the stores are held and the predicted load must not. PRED_WAIT must rise by 1, 1, 2 and 1 in the four kinds of round, and then wrap from 0xFFFF_FFFF to 0. Without the predictor no load may wait, PRED_WAIT must stay, and the rounds without the covering store must flush their load. A last round in conservative mode must raise REPLAY_ADDR by 1 and leave PRED_WAIT, in every build
    * - ``mdp_stale_index``
      - after learning, a load of the pair must wait for an older held store of the set (without the predictor, it must not). Then in three rounds a store of the set commits from SQ k, stores outside the set bring the tail round to k, and a load of the pair and a younger store at SQ k follow. The younger store is outside the set, of the set in the load's group, or of the set in the next group, and its address is held. The load must write back within 30 cycles of its address
    * - ``regs_fields``

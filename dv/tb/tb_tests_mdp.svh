@@ -409,18 +409,19 @@
 
   // PRED_WAIT against the loads that waited for a predicted store
   task automatic t_pred_wait();
-    int rounds = 6;
+    int rounds = 8;
     int waited = 0;
     int flushes = 0;
     int expect_flushes = 0;
     int waits_before;
     int waits_after;
     loop_setup();
+    for (int line = 0; line < 4; line++) line_present[line_pool[line]+1] = 1;
     learn();
     read_pred_wait(waits_before);
     for (int round = 0; round < rounds; round++) begin
-      int kind = round % 3;
-      bit [PA_W-1:0] a = at(round % 4, 8 * (7 - round));
+      int kind = round % 4;
+      bit [PA_W-1:0] a = at(round % 4, kind == 3 ? 56 : 8 * (7 - round));
       int earlier = -1;
       int st;
       int covering = -1;
@@ -429,11 +430,12 @@
       int requests = st_fr[FLUSH_STORE_LOAD];
       commit_limit = gen_seq;
 
-      // kind 1 adds a covering store outside the set, kind 2 an older store of the set
+      // kind 1 adds a covering store outside the set, kind 2 an older store of the set, kind 3 crosses a line
       if (kind == 2) earlier = push_store(a, SIZE_DOUBLE, urand64());
       st = push_store(a, SIZE_DOUBLE, urand64());
       if (kind == 1) covering = push_store(a, SIZE_DOUBLE, urand64());
-      ld = push_load(a, SIZE_WORD, 1'($urandom));
+      if (kind == 3) ld = push_load(a + 4, SIZE_DOUBLE, 0);
+      else ld = push_load(a, SIZE_WORD, 1'($urandom));
       other = push_load(at((round + 1) % 4, 8 * (7 - round)), SIZE_DOUBLE, 0);
       if (earlier >= 0) begin
         prog[slot(earlier)].pc = MDP_PC_STORE;
@@ -474,6 +476,36 @@
       fail($sformatf("PRED_WAIT rose by %0d, loads waited %0d times", waits_after - waits_before, waited));
     if (flushes != expect_flushes)
       fail($sformatf("%0d rounds flushed a load, %0d expected", flushes, expect_flushes));
+
+    // conservative mode hides the predicted wait
+    begin
+      int st;
+      int ld;
+      bit [31:0] replays_before;
+      bit [31:0] replays_after;
+      reg_write(REG_CTRL, ctrl_mode() | (1 << CTRL_CONSERVATIVE_BIT));
+      read_pred_wait(waits_before);
+      reg_read(REG_CNT_REPLAY_ADDR, replays_before);
+      commit_limit = gen_seq;
+      st = push_store(at(2, 16), SIZE_DOUBLE, urand64());
+      ld = push_load(at(2, 16), SIZE_DOUBLE, 0);
+      prog[slot(st)].pc = MDP_PC_STORE;
+      prog[slot(st)].addr_hold = 1;
+      prog[slot(ld)].pc = MDP_PC_LOAD;
+      wait_sent(ld);
+      tick(15);
+      if (prog[slot(ld)].done) fail("load written back in conservative mode while an older store had no address");
+      let_addr(st);
+      commit_limit = NEVER;
+      wait_idle();
+      tick(2);
+      read_pred_wait(waits_after);
+      reg_read(REG_CNT_REPLAY_ADDR, replays_after);
+      if (waits_after != waits_before || replays_after - replays_before != 1)
+        fail($sformatf("in conservative mode PRED_WAIT rose by %0d and REPLAY_ADDR by %0d, expected 0 and 1",
+                       waits_after - waits_before, replays_after - replays_before));
+      reg_write(REG_CTRL, ctrl_mode());
+    end
 
     // wrap
     if (MDP_EN) begin
