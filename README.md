@@ -76,7 +76,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | flush request after a store address resolves past a performed younger load | 3 cycles | 3 cycles | `make test`, `latency_flush_request` |
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop | below 1 | missed, predictor not built | `make test`, `mdp_loop` |
-| violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,107 | `make test`, `mdp_loop` |
+| violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,107 and 1,110 in the two simulators | `make test`, `mdp_loop` |
 | clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing by 186 ps (with a 50 ps setup margin), met with 14 ps to spare in the synthesis estimate of the layout | `make synth` |
 
 ## Tools
