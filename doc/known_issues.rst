@@ -55,6 +55,8 @@ These tests are marked ``known`` in the test list, so their failure does not fai
      - fails in the default and the ``coal0`` build because the predictor is not built, so the aliasing pair is not learned. It passes in the builds without the predictor
    * - ``mdp_stale_index``
      - fails in the default and the reduced build because the predictor is not built, so the aliasing pair is not learned. It passes in the build without the predictor
+   * - ``rand_mdp_spec``
+     - fails in the default and the reduced build because the predictor is not built, so PRED_WAIT stays 0. It passes in the build without the predictor
 
 Targets
 -------

@@ -596,6 +596,40 @@
     end
   endtask
 
+  // random programs on eight pcs, so that sets form, merge and are cleared under traffic
+  task automatic t_rand_mdp();
+    int ops = 4000;
+    int waits;
+    int toggles = 0;
+    int t0 = cyc;
+    noisy();
+    make_pools(urand(3, 6), 0);
+    presence_random();
+    next_pos = urand(0, 511);
+    pc_pool = 8;
+    pct_late_store = 40;
+    pml_flush = 4;
+    pml_coh = 10;
+    reg_write(REG_MDP_CLEAR, urand(500, 3000));
+    gen_random = 1;
+    gen_target = st_loads + st_stores + ops;
+    while (st_loads + st_stores < gen_target) begin
+      if (cyc - t0 > 40 * ops + 20000) fail("random program did not finish");
+      tick(urand(100, 400));
+      reg_write(REG_CTRL, pct(30) ? ctrl_blind() : ctrl_mode());
+      toggles++;
+    end
+    gen_random = 0;
+    reg_write(REG_CTRL, ctrl_mode());
+    wait_idle();
+    tick(2);
+    read_pred_wait(waits);
+    $display("rand mdp: %0d store-load flush requests, PRED_WAIT %0d, %0d CTRL writes", st_fr[FLUSH_STORE_LOAD], waits,
+             toggles);
+    if (MDP_EN && waits == 0) fail("no load waited for a predicted store");
+    if (!MDP_EN && waits != 0) fail($sformatf("PRED_WAIT is %0d in a build without the predictor", waits));
+  endtask
+
   // register fields in every build
   task automatic t_regs_fields();
     bit [31:0] build;
@@ -643,7 +677,7 @@
   function automatic bit mdp_test_owns(string name);
     case (name)
       "mdp_loop", "mdp_redispatch", "mdp_addr_next", "mdp_clear", "mdp_disable", "pred_wait", "mdp_stale_index",
-          "regs_fields":
+          "rand_mdp_spec", "regs_fields":
       return 1;
       default: return 0;
     endcase
@@ -662,6 +696,7 @@
       "mdp_disable": t_mdp_disable();
       "pred_wait": t_pred_wait();
       "mdp_stale_index": t_mdp_stale_index();
+      "rand_mdp_spec": t_rand_mdp();
       "regs_fields": t_regs_fields();
       default: fail($sformatf("unknown test %s", name));
     endcase
