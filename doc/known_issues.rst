@@ -67,6 +67,6 @@ Targets
    * - Target
      - State
    * - below one violation per 1,000 iterations of an aliasing loop with the predictor
-     - missed, because the predictor is not built. ``make test`` (``mdp_loop``) counts 1,107 or 1,110 violations per 1,000 iterations with MDP_DISABLE set, depending on the simulator, and stops the run with the predictor enabled at the 20th violation after the first 1,000 iterations
+     - missed, because the predictor is not built (``mdp_loop`` in ``make test``)
    * - 400 MHz at the ASAP7 slow corner
      - missed. ``make synth`` at full size gives a worst setup slack of -186 ps in static timing with a 50 ps setup margin (118 failing endpoints), while its estimate of the layout meets the clock with 14 ps to spare. The failing paths run from the L1D response of S3 through the A2 filter into the flush request register, from the SQ head pointer through the commit shift into the store buffer entries, and from store data through the reissue pick into the LQ state (-21 ps). No layout has been run
