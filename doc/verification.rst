@@ -270,7 +270,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
    * - ``pred_wait``
      - after learning, eight rounds with a held store of the set, a load of the pair and a load outside the set. Two rounds add a store outside the set between the held store and the load that covers the load, two add an older store of the set, also held and released after the younger one, and two use an 8-byte load at line offset 60 behind a store at offset 56. The load outside the set must write back while the stores are held and the predicted load must not. PRED_WAIT must rise by 1, 1, 2 and 1 in the four kinds of round, and then wrap from 0xFFFF_FFFF to 0. Without the predictor no load may wait, PRED_WAIT must stay, and the rounds without the covering store must flush their load. A last round in conservative mode must raise REPLAY_ADDR by 1 and leave PRED_WAIT, in every build
    * - ``mdp_stale_index``
-     - after learning, a load of the pair must wait for an older held store of the set (without the predictor, it must not). Then in three rounds a store of the set commits from SQ k, stores outside the set bring the tail round to k, and a load of the pair and a younger store at SQ k follow. The younger store is outside the set, of the set in the load's group, or of the set in the next group, and its address is held. The load must write back within 30 cycles of its address
+     - the protocol model case of a stale store-set entry. After learning, a load of the pair must wait for an older held store of the set (without the predictor, it must not). Then in three rounds a store of the set commits from SQ k, stores outside the set bring the tail round to k, and a load of the pair and a younger store at SQ k follow. The younger store is outside the set, of the set in the load's group, or of the set in the next group, and its address is held. The load must write back within 30 cycles of its address
    * - ``rand_mdp_spec``
      - 4,000 random ops in speculative mode on 3 to 6 lines with PCs from a pool of eight, so that loads and stores share PCs and sets form and merge. 40% of stores get late addresses, with flushes, invalidations and the random timing of the other random tests. MDP_CLEAR is set to 500 to 3,000 cycles, and every 100 to 400 cycles CTRL is written with MDP_DISABLE set (30%) or clear. Every load is checked against the reference model, and at the end PRED_WAIT must be above 0 with the predictor and 0 without it
    * - ``regs_fields``
@@ -279,7 +279,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
 Builds
 ~~~~~~
 
-The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted.
+The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
 
 Reference-simulator traces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
