@@ -26,12 +26,10 @@ module tb_sq;
   logic [SQ_IDX_W-1:0] alloc_sq_idx0;
   logic [ROB_POS_W-1:0] alloc_sq_rob0;
   logic [OP_W-1:0] alloc_sq_op0;
-  logic [MDP_IDX_W-1:0] alloc_sq_pcidx0;
   logic alloc_sq_we1;
   logic [SQ_IDX_W-1:0] alloc_sq_idx1;
   logic [ROB_POS_W-1:0] alloc_sq_rob1;
   logic [OP_W-1:0] alloc_sq_op1;
-  logic [MDP_IDX_W-1:0] alloc_sq_pcidx1;
   logic [SQ_PTR_W-1:0] alloc_sq_head;
   logic [SQ_ENTRIES-1:0] alloc_sq_commit;
 
@@ -111,12 +109,10 @@ module tb_sq;
       .alloc_sq_idx0       (alloc_sq_idx0),
       .alloc_sq_rob0       (alloc_sq_rob0),
       .alloc_sq_op0        (alloc_sq_op0),
-      .alloc_sq_pcidx0     (alloc_sq_pcidx0),
       .alloc_sq_we1        (alloc_sq_we1),
       .alloc_sq_idx1       (alloc_sq_idx1),
       .alloc_sq_rob1       (alloc_sq_rob1),
       .alloc_sq_op1        (alloc_sq_op1),
-      .alloc_sq_pcidx1     (alloc_sq_pcidx1),
       .alloc_sq_head       (alloc_sq_head),
       .alloc_sq_commit     (alloc_sq_commit),
       .sa_valid            (sa_valid),
@@ -558,8 +554,6 @@ module tb_sq;
     alloc_sq_rob1 = '0;
     alloc_sq_op0 = '0;
     alloc_sq_op1 = '0;
-    alloc_sq_pcidx0 = '0;
-    alloc_sq_pcidx1 = '0;
     alloc_sq_head = pointer_of(head_seq);
     alloc_sq_commit = '0;
     sa_valid = 0;
@@ -657,13 +651,11 @@ module tb_sq;
       alloc_sq_idx0 = index_of(seq);
       alloc_sq_rob0 = next_rob;
       alloc_sq_op0 = op;
-      alloc_sq_pcidx0 = $urandom;
     end else begin
       alloc_sq_we1 = 1;
       alloc_sq_idx1 = index_of(seq);
       alloc_sq_rob1 = next_rob;
       alloc_sq_op1 = op;
-      alloc_sq_pcidx1 = $urandom;
     end
     pending_allocs++;
   endtask
