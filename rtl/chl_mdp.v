@@ -161,31 +161,34 @@ module chl_mdp (
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire [MDP_IDX_W-1:0] pcidx = lookup_pcidx[s*MDP_IDX_W+:MDP_IDX_W];
-      reg bypass_hit;
-      reg [SET_W-1:0] bypass_set;
-      reg bypass_hit_l1;
-      reg [SET_W-1:0] bypass_set_l1;
+      wire [MDP_IDX_W-1:0] pcidx_l1 = look_pcidx_l1[s*MDP_IDX_W+:MDP_IDX_W];
+      reg drain_hit_l1;
+      reg [SET_W-1:0] drain_set_l1;
       reg valid_l1;
+      reg buffer_hit_l1;
+      reg [SET_W-1:0] buffer_set_l1;
       wire [SET_W-1:0] ram_set_l1;
       integer slot;
 
-      // the entry drained in this cycle is still in the buffer, so a read of its row that
-      // collides with the write never has to be trusted
-      always @(*) begin
-        bypass_hit = 1'b0;
-        bypass_set = {SET_W{1'b0}};
-        for (slot = 0; slot < WBUF_ENTRIES; slot = slot + 1) begin
-          if (wbuf_valid[slot] && (wbuf_idx[slot*MDP_IDX_W+:MDP_IDX_W] == pcidx)) begin
-            bypass_hit = 1'b1;
-            bypass_set = wbuf_set[slot*SET_W+:SET_W];
-          end
-        end
+      // the macro read of a row written in the same cycle is undefined, so the drained write is
+      // taken from the buffer instead
+      always @(posedge clk) begin
+        drain_hit_l1 <= wbuf_drain & (drain_idx == pcidx);
+        drain_set_l1 <= drain_set;
+        valid_l1 <= mdp_valid[pcidx];
       end
 
-      always @(posedge clk) begin
-        bypass_hit_l1 <= bypass_hit;
-        bypass_set_l1 <= bypass_set;
-        valid_l1 <= mdp_valid[pcidx];
+      // the buffer of d+1 holds every write not yet drained, including those of a training
+      // pushed at the end of d
+      always @(*) begin
+        buffer_hit_l1 = 1'b0;
+        buffer_set_l1 = {SET_W{1'b0}};
+        for (slot = 0; slot < WBUF_ENTRIES; slot = slot + 1) begin
+          if (wbuf_valid[slot] && (wbuf_idx[slot*MDP_IDX_W+:MDP_IDX_W] == pcidx_l1)) begin
+            buffer_hit_l1 = 1'b1;
+            buffer_set_l1 = wbuf_set[slot*SET_W+:SET_W];
+          end
+        end
       end
 
       chl_ram_1r1w #(
@@ -201,8 +204,11 @@ module chl_mdp (
           .wdata(drain_set)
       );
 
-      assign look_has_l1[s] = bypass_hit_l1 | valid_l1;
-      assign look_set_l1[s*SET_W+:SET_W] = bypass_hit_l1 ? bypass_set_l1 : ram_set_l1;
+      wire early_hit_l1 = buffer_hit_l1 | drain_hit_l1;
+      wire [SET_W-1:0] early_set_l1 = buffer_hit_l1 ? buffer_set_l1 : drain_set_l1;
+
+      assign look_has_l1[s] = early_hit_l1 | valid_l1;
+      assign look_set_l1[s*SET_W+:SET_W] = early_hit_l1 ? early_set_l1 : ram_set_l1;
     end
   endgenerate
 

@@ -4,6 +4,7 @@ module chl_mdp_chk (
     lookup_we,
     lookup_pcidx,
     look_we_l1,
+    look_pcidx_l1,
     look_has_l1,
     look_set_l1,
     wbuf_valid,
@@ -27,7 +28,10 @@ module chl_mdp_chk (
     mdp_lp1_s2_wait,
     mdp_lp1_s2_sq,
     train_t1,
-    train_push
+    train_push,
+    train_load_pcidx,
+    train_store_pcidx,
+    train_set
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -47,6 +51,7 @@ module chl_mdp_chk (
   input [SLOTS-1:0] lookup_we;
   input [SLOTS*MDP_IDX_W-1:0] lookup_pcidx;
   input [SLOTS-1:0] look_we_l1;
+  input [SLOTS*MDP_IDX_W-1:0] look_pcidx_l1;
   input [SLOTS-1:0] look_has_l1;
   input [SLOTS*SET_W-1:0] look_set_l1;
 
@@ -77,12 +82,17 @@ module chl_mdp_chk (
   // training
   input train_t1;
   input train_push;
+  input [MDP_IDX_W-1:0] train_load_pcidx;
+  input [MDP_IDX_W-1:0] train_store_pcidx;
+  input [SET_W-1:0] train_set;
 
   // reference table, written by the drains and cleared with the valid bits
   logic shadow_valid[MDP_ENTRIES];
   logic [SET_W-1:0] shadow_set[MDP_ENTRIES];
   logic [SLOTS-1:0] expect_has;
   logic [SLOTS*SET_W-1:0] expect_set;
+  logic [SLOTS-1:0] expect_has_d;
+  logic [SLOTS*SET_W-1:0] expect_set_d;
   logic [SLOTS-1:0] expect_has_l1;
   logic [SLOTS*SET_W-1:0] expect_set_l1;
 
@@ -117,8 +127,24 @@ module chl_mdp_chk (
   end
 
   always_ff @(posedge clk) begin
-    expect_has_l1 <= expect_has;
-    expect_set_l1 <= expect_set;
+    expect_has_d <= expect_has;
+    expect_set_d <= expect_set;
+  end
+
+  // writes that entered the buffer by the end of d win over what d saw
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [MDP_IDX_W-1:0] index;
+      index = look_pcidx_l1[slot*MDP_IDX_W+:MDP_IDX_W];
+      expect_has_l1[slot] = expect_has_d[slot];
+      expect_set_l1[slot*SET_W+:SET_W] = expect_set_d[slot*SET_W+:SET_W];
+      for (int place = 0; place < WBUF_ENTRIES; place++) begin
+        if (wbuf_valid[place] && wbuf_idx[place*MDP_IDX_W+:MDP_IDX_W] == index) begin
+          expect_has_l1[slot] = 1'b1;
+          expect_set_l1[slot*SET_W+:SET_W] = wbuf_set[place*SET_W+:SET_W];
+        end
+      end
+    end
   end
 
   generate
@@ -133,6 +159,15 @@ module chl_mdp_chk (
                        look_we_l1[slot] && look_has_l1[slot] |->
                        look_set_l1[slot*SET_W+:SET_W] == expect_set_l1[slot*SET_W+:SET_W])
       else $error("mdp: lookup of slot %0d returns a set the table does not hold", slot);
+
+      // a lookup in d sees the training taken in d, whose request was output in d-1
+      a_lookup_sees_training :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       look_we_l1[slot] && $past(train_push) &&
+                       ($past(train_load_pcidx) == look_pcidx_l1[slot*MDP_IDX_W+:MDP_IDX_W] ||
+                        $past(train_store_pcidx) == look_pcidx_l1[slot*MDP_IDX_W+:MDP_IDX_W]) |->
+                       look_has_l1[slot] && look_set_l1[slot*SET_W+:SET_W] == $past(train_set))
+      else $error("mdp: lookup of slot %0d missed the training of the cycle before", slot);
     end
   endgenerate
 
@@ -153,6 +188,21 @@ module chl_mdp_chk (
                    WBUF_ENTRIES - 2)
   else $error("mdp: a training was dropped with room in the write buffer");
 
+  // occupancy by the interface rule, counted apart from the buffer's valid bits
+  int occupancy;
+  int occupancy_left;
+  assign occupancy_left = occupancy > 0 ? occupancy - 1 : 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) occupancy <= 0;
+    else occupancy <= occupancy_left + (train_t1 && occupancy_left <= 2 ? 2 : 0);
+  end
+
+  a_wbuf_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $countones(wbuf_valid) == occupancy && train_push == (train_t1 && occupancy_left <= 2))
+  else $error("mdp: write buffer occupancy or drop differs from the rule");
+
   a_wbuf_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wbuf_valid[0] |=> mdp_valid[$past(wbuf_idx[MDP_IDX_W-1:0])])
@@ -169,6 +219,12 @@ module chl_mdp_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    clear_now && !wbuf_valid[0] |=> mdp_valid == '0 && clear_count == 0)
   else $error("mdp: valid bits survive a clear");
+
+  a_clear_keeps_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   clear_now && wbuf_valid[0] |=>
+                   mdp_valid == (MDP_ENTRIES'(1) << $past(wbuf_idx[MDP_IDX_W-1:0])))
+  else $error("mdp: a clear did not keep exactly the write drained in its cycle");
 
   // answers and the predicted wait
   a_pred_has_set :
@@ -212,6 +268,7 @@ bind chl_mdp chl_mdp_chk #(
     .lookup_we(lookup_we),
     .lookup_pcidx(lookup_pcidx),
     .look_we_l1(look_we_l1),
+    .look_pcidx_l1(look_pcidx_l1),
     .look_has_l1(look_has_l1),
     .look_set_l1(look_set_l1),
     .wbuf_valid(wbuf_valid),
@@ -235,5 +292,8 @@ bind chl_mdp chl_mdp_chk #(
     .mdp_lp1_s2_wait(mdp_lp1_s2_wait),
     .mdp_lp1_s2_sq(mdp_lp1_s2_sq),
     .train_t1(train_t1),
-    .train_push(train_push)
+    .train_push(train_push),
+    .train_load_pcidx(train_load_pcidx),
+    .train_store_pcidx(train_store_pcidx),
+    .train_set(train_set)
 );
