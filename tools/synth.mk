@@ -3,7 +3,7 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_SDC = syn/$(TOP).sdc
 SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
 SYNTH_PARAMS =
-SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback
+SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback mdp
 SYNTH_MACROS = $(RAM_MACROS)
 
 # every report must hold its section, so that a renamed register or a refused run cannot pass
