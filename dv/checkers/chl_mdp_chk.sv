@@ -252,6 +252,12 @@ module chl_mdp_chk (
   c_prediction :
   cover property (@(posedge clk) disable iff (!rst_n) mdp_lp0_s2_wait || mdp_lp1_s2_wait);
 
+  c_lookup_after_training :
+  cover property (@(posedge clk) disable iff (!rst_n) train_push ##1 look_we_l1 != '0);
+
+  c_clear_with_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_now && wbuf_valid[0]);
+
   c_training_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) train_t1 && !train_push);
 
