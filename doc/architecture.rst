@@ -162,19 +162,21 @@ Predictor
    * - Cycle
      - Work
    * - D
-     - the PC indices of the allocated slots address the replicas and the valid bits, and are compared with the write buffer
+     - the PC indices of the allocated slots address the replicas and the valid bits, and are compared with the write that drains in D
    * - D+1
-     - the read data, or the youngest buffered write of the same index, gives each slot its set. The set, its valid bit and the PC index are written into the LQ or SQ entry at the end of the cycle
+     - the registered indices are compared with every write in the buffer. The youngest buffered write of the same index gives the slot its set, then the write drained in D, then the read data. The set, its valid bit and the PC index are written into the LQ or SQ entry at the end of the cycle
 
-The load keeps a predicted bit, which is the valid bit of its lookup unless CTRL.MDP_DISABLE was set in cycle D. Only stores, SC and AMOs keep a valid set. The earliest S1 of a load is in D+2, so the answer is always there when the pipe reads it.
+The buffer of D+1 holds every write that has not reached the table, including the two of a training taken in D, so a lookup sees the training whose request was output in D-1. The write drained in D is the only one that the compare in D+1 cannot see, and the read of its row in D is not defined by the macro, which is why D compares it. The compares in D+1 start from registers and run beside the macro read, so they do not lengthen the path from the read data into the entries.
 
-The last-fetched-store table of the reference design is replaced by these per-entry sets. In S1 the predictor reads the load's set through its LQ index and compares it with the set of every SQ entry. A store holds the load when it has the same set, its bit is set in the mask that the load carries down the pipe, and its address is not ready. These are the stores that the search in the same cycle treats as unknown, so an address that the search misses always holds a predicted load of its set. The hold vector and its part below the load's own SQ position are registered, and S2 picks the youngest holding store with the same two leading-one detectors as the youngest-older select. The load pipe gives the predicted wait priority over the search result, after the fault and the conservative wait.
+The load keeps a predicted bit, which is the valid bit of its lookup unless CTRL.MDP_DISABLE was set in cycle D. The load keeps its set either way, because training reads it. Among SQ ops only stores, SC and AMOs keep a valid set. The earliest S1 of a load is in D+2, so the answer is always there when the pipe reads it.
+
+The last-fetched-store table of the reference design is replaced by these per-entry sets. In S1 the predictor reads the load's set through its LQ index and compares it with the set of every SQ entry. A store holds the load when it has the same set, its bit is set in the mask that the load carries down the pipe, and its address is not ready. These are the stores that the search in the same cycle treats as unknown, so an address that the search misses always holds a predicted load of its set. The hold vector and its part below the load's own SQ position are registered, and S2 picks the youngest holding store with the same two leading-one detectors as the youngest-older select. The load pipe gives the predicted wait priority over the search result, after the fault and the conservative wait. A predicted wait is decided in S2 and is therefore among the waits that S3 knows before the L1D response, so a predicted load that waits in the cycle of a store's A2 filter leaves the reverse-search candidates instead of being flushed.
 
 A stale mask bit in the pipe names a store that has committed after the S0 read. Such a store has its address, and its SQ entry is not allocated again before the load leaves S2, so it never holds the load. The wait condition in the replay unit uses the LQ entry's link bit, which is the current mask bit of the waited store, so a store that commits or whose index is reused releases the load.
 
-Training takes the LQ and SQ indices of the violation that the replay unit picks, one cycle after the pick, and reads the PC indices and sets that the two entries were given at allocation. Both PC indices are then written with one set. The replicas have one write port, so the two writes go through a four-entry write buffer that drains one entry a cycle. A training needs two free places after the drain of its cycle and is dropped otherwise. The lookup compares its index with every buffered write, youngest first, which covers both the writes not yet drained and the one drained in the lookup cycle, whose read of the same row is not defined by the macro.
+Training takes the LQ and SQ indices of the violation that the replay unit picks, one cycle after the pick, and reads the PC indices and sets that the two entries were given at allocation. Both PC indices are then written with one set. The replicas have one write port, so the two writes go through a four-entry write buffer that drains one entry a cycle. A training needs two free places after the drain of its cycle and is dropped otherwise. A deeper buffer would not give a simpler drop rule, because trainings can come in every cycle and the backlog of a burst carries across single idle cycles.
 
-The clear counter counts cycles up to MDP_CLEAR and then clears every valid bit. A drain in the cycle of the clear sets its bit again, so a training that is still in the buffer survives the clear.
+The clear counter counts cycles up to MDP_CLEAR and then clears every valid bit. A drain in the cycle of the clear sets its bit again, so every write that drains in or after the cycle of the clear survives it.
 
 With ``MDP_EN`` at 0 the top leaves ``chl_mdp`` out and ties the predicted wait of both pipes to 0.
 

@@ -665,7 +665,9 @@ With ``MDP_EN`` at 1 a load that has been flushed for running ahead of a store w
 Lookup
 ~~~~~~
 
-Every load and SQ op allocated in cycle D looks up the entry of its PC in cycle D. A load whose entry is valid is predicted and takes the entry's set, unless CTRL.MDP_DISABLE is 1 in cycle D. A store, SC or AMO whose entry is valid belongs to the entry's set, whatever CTRL.MDP_DISABLE says. LR and fences belong to no set. Both answers stay with the LQ or SQ entry until it is freed, so later training, clears and writes of CTRL do not change them. The lookup sees every training whose flush request was output in cycle D-1 or earlier.
+Every load and SQ op allocated in cycle D looks up the entry of its PC in cycle D. A load whose entry is valid takes the entry's set and is predicted. CTRL.MDP_DISABLE at 1 in cycle D clears only the predicted bit, and the load still keeps the set for training. A store, SC or AMO whose entry is valid belongs to the entry's set, whatever CTRL.MDP_DISABLE says. LR and fences belong to no set. Both answers stay with the LQ or SQ entry until it is freed, so later training, clears and writes of CTRL do not change them.
+
+The lookup in cycle D sees the table as it stands at the start of cycle D, together with the writes of every kept training whose flush request was output in cycle D-1 or earlier. A training whose request is output in cycle D or later is not seen. Where several writes name one entry, the lookup sees the latest of them. A store and a load that are dispatched again in the cycle after the flush of a trained pair therefore find their new set.
 
 The answer is kept by the end of cycle D+1, before the first S1 of the load (D+2 at the earliest), so no load replays or runs unpredicted for lack of it.
 
@@ -693,12 +695,14 @@ Every store-load flush request, which is every count of FLUSH_STORE_LOAD, trains
    * - both had a set
      - the lower of the two IDs
 
-The sets are those that the two ops took at their own allocation, not the table's current entries. A training is dropped when it follows three others in consecutive cycles, because the table takes one entry write a cycle. Training goes on while CTRL.MDP_DISABLE is 1.
+The sets are those that the two ops took at their own allocation, not the table's current entries. Training goes on while CTRL.MDP_DISABLE is 1.
+
+The table takes one entry write a cycle, so the writes of a training pass through a buffer of four writes. In every cycle in which the buffer is not empty, its oldest write goes into the table. A training whose request was output in cycle T is kept when at most two writes remain in the buffer after the table write of cycle T+1, and is dropped otherwise. A kept training enters the buffer at the end of cycle T+1, the load's write ahead of the store's, so with an empty buffer the two writes reach the table in cycles T+2 and T+3. For example, of trainings whose requests are output in cycles T, T+1, T+2, T+4 and T+5, the last one is dropped.
 
 Clear
 ~~~~~
 
-Every valid bit of the table is cleared at the end of the first cycle in which the number of cycles since reset, or since the previous clear, reaches MDP_CLEAR. The first cycle after reset counts as one, so with the reset value the clears come at the end of cycles 0x10_0000, 0x20_0000 and so on. MDP_CLEAR at 0 turns the clear off. A lookup in the cycle of a clear sees the table before it, and the entry writes of a training whose flush request was output in the cycle of the clear or in the four cycles before it can survive it.
+Every valid bit of the table is cleared at the end of the first cycle in which the number of cycles since reset, or since the previous clear, reaches MDP_CLEAR. The first cycle after reset counts as one, so with the reset value the clears come at the end of cycles 0x10_0000, 0x20_0000 and so on. MDP_CLEAR at 0 turns the clear off. A write that the buffer puts into the table in the cycle of the clear or later survives the clear, and one that went into the table earlier does not. A lookup in the cycle of a clear sees the table before it.
 
 With ``MDP_EN`` at 0 no load is predicted, PRED_WAIT stays 0, and CTRL.MDP_DISABLE and MDP_CLEAR are kept but have no effect.
 
