@@ -290,8 +290,8 @@ module chl_mdp (
 
   // training, one cycle after the violation pick to keep the entry reads off its path
   reg train_t1;
-  reg [LQ_IDX_W-1:0] train_lq_idx_t1;
-  reg [SQ_IDX_W-1:0] train_sq_idx_t1;
+  reg [LQ_ENTRIES-1:0] train_lq_onehot_t1;
+  reg [SQ_ENTRIES-1:0] train_sq_onehot_t1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,10 +301,22 @@ module chl_mdp (
     end
   end
 
-  always @(posedge clk) begin
-    train_lq_idx_t1 <= rp_train_lq_idx;
-    train_sq_idx_t1 <= rp_train_sq_idx;
-  end
+  // the indices are decoded before the register, which keeps the decode off the set reads
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_train_lq
+      localparam [LQ_IDX_W-1:0] ENTRY = e;
+      always @(posedge clk) begin
+        train_lq_onehot_t1[e] <= rp_train_lq_idx == ENTRY;
+      end
+    end
+
+    for (e = 0; e < SQ_ENTRIES; e = e + 1) begin : g_train_sq
+      localparam [SQ_IDX_W-1:0] ENTRY = e;
+      always @(posedge clk) begin
+        train_sq_onehot_t1[e] <= rp_train_sq_idx == ENTRY;
+      end
+    end
+  endgenerate
 
   // s1 set compare, qualified by the load's own mask so that a reused sq index never holds it
   reg lp0_pred_read;
@@ -334,11 +346,10 @@ module chl_mdp (
         lp1_pred_read = lq_pred[row];
         lp1_set_s1 = lq_set[row*SET_W+:SET_W];
       end
-      if (train_lq_idx_t1 == row[LQ_IDX_W-1:0]) begin
-        train_load_has   = lq_has_set[row];
-        train_load_set   = lq_set[row*SET_W+:SET_W];
-        train_load_pcidx = lq_pcidx[row*MDP_IDX_W+:MDP_IDX_W];
-      end
+      train_load_has = train_load_has | (train_lq_onehot_t1[row] & lq_has_set[row]);
+      train_load_set = train_load_set | ({SET_W{train_lq_onehot_t1[row]}} & lq_set[row*SET_W+:SET_W]);
+      train_load_pcidx = train_load_pcidx |
+          ({MDP_IDX_W{train_lq_onehot_t1[row]}} & lq_pcidx[row*MDP_IDX_W+:MDP_IDX_W]);
     end
   end
 
@@ -385,9 +396,23 @@ module chl_mdp (
   assign mdp_lp1_s2_wait = |lp1_hold_s2;
   assign mdp_lp1_s2_sq   = highest_index((|lp1_hold_lo_s2) ? lp1_hold_lo_s2 : lp1_hold_s2);
 
-  wire [MDP_IDX_W-1:0] train_store_pcidx = sq_pcidx[train_sq_idx_t1*MDP_IDX_W+:MDP_IDX_W];
-  wire [SET_W-1:0] train_store_set = sq_set[train_sq_idx_t1*SET_W+:SET_W];
-  wire train_store_has = sq_has_set[train_sq_idx_t1];
+  reg [MDP_IDX_W-1:0] train_store_pcidx;
+  reg [SET_W-1:0] train_store_set;
+  reg train_store_has;
+  integer store;
+
+  always @(*) begin
+    train_store_pcidx = {MDP_IDX_W{1'b0}};
+    train_store_set   = {SET_W{1'b0}};
+    train_store_has   = 1'b0;
+    for (store = 0; store < SQ_ENTRIES; store = store + 1) begin
+      train_store_pcidx = train_store_pcidx |
+          ({MDP_IDX_W{train_sq_onehot_t1[store]}} & sq_pcidx[store*MDP_IDX_W+:MDP_IDX_W]);
+      train_store_set = train_store_set |
+          ({SET_W{train_sq_onehot_t1[store]}} & sq_set[store*SET_W+:SET_W]);
+      train_store_has = train_store_has | (train_sq_onehot_t1[store] & sq_has_set[store]);
+    end
+  end
 
   // a new set is named after the store's table index
   wire [SET_W-1:0] train_new_set;
