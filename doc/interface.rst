@@ -667,7 +667,7 @@ Lookup
 
 Every load and SQ op allocated in cycle D looks up the entry of its PC in cycle D. A load whose entry is valid takes the entry's set and is predicted. CTRL.MDP_DISABLE at 1 in cycle D clears only the predicted bit, and the load still keeps the set for training. A store, SC or AMO whose entry is valid belongs to the entry's set, whatever CTRL.MDP_DISABLE says. LR and fences belong to no set. Both answers stay with the LQ or SQ entry until it is freed, so later training, clears and writes of CTRL do not change them.
 
-The lookup in cycle D sees the table as it stands at the start of cycle D, together with the writes of every kept training whose flush request was output in cycle D-1 or earlier. A training whose request is output in cycle D or later is not seen. Where several writes name one entry, the lookup sees the latest of them. A store and a load that are dispatched again in the cycle after the flush of a trained pair therefore find their new set.
+The lookup in cycle D sees the table as it stands at the start of cycle D, together with every write that is in the write buffer (Training, below) at the start of cycle D or enters it at the end of cycle D. Where several of these name one entry, the lookup sees the latest. A kept training whose flush request was output in cycle D-1 or earlier is therefore seen, unless a clear before cycle D removed its writes, and a training whose request is output in cycle D or later is not. A store and a load that are dispatched again in the cycle after the flush of a trained pair find their new set.
 
 The answer is kept by the end of cycle D+1, before the first S1 of the load (D+2 at the earliest), so no load replays or runs unpredicted for lack of it.
 
