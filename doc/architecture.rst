@@ -166,7 +166,7 @@ Predictor
    * - D+1
      - the registered indices are compared with every write in the buffer. The youngest buffered write of the same index gives the slot its set, then the write drained in D, then the read data. The set, its valid bit and the PC index are written into the LQ or SQ entry at the end of the cycle
 
-The buffer of D+1 holds every write that has not reached the table, including the two of a training taken in D, so a lookup sees the training whose request was output in D-1. The write drained in D is the only one that the compare in D+1 cannot see, and the read of its row in D is not defined by the macro, which is why D compares it. The compares in D+1 start from registers and run beside the macro read, so they do not lengthen the path from the read data into the entries.
+The buffer of D+1 holds every write that has not reached the table, including the two of a training taken in D, so a lookup sees the training whose request was output in D-1. The write drained in D is the only one that the compare in D+1 cannot see, and the read of its row in D is not defined by the macro, which is why D compares it. The compares in D+1 start from registers and run beside the macro read.
 
 The load keeps a predicted bit, which is the valid bit of its lookup unless CTRL.MDP_DISABLE was set in cycle D. The load keeps its set either way, because training reads it. Among SQ ops only stores, SC and AMOs keep a valid set. The earliest S1 of a load is in D+2, so the answer is always there when the pipe reads it.
 
@@ -180,7 +180,7 @@ The clear counter counts cycles up to MDP_CLEAR and then clears every valid bit.
 
 With ``MDP_EN`` at 0 the top leaves ``chl_mdp`` out and ties the predicted wait of both pipes to 0.
 
-While the training input is tied to 0, synthesis of the whole unit removes the predictor, whose table can never become valid. ``make synth TOP=chl_mdp SYNTH_SDC=syn/chl_lsq.sdc SYNTH_DIR=build/synth_mdp SYNTH_PATHS="worst internal"`` synthesizes it alone at full size, with its ports timed like those of the top: 21,844 cells with an area of 4,458 um2, of which the four macros take 1,101, and a worst setup slack of +367 ps, from the S2 hold register through the youngest-store select to the wait index.
+The training indices are registered one-hot, which keeps their decode off the path from the LQ and SQ set reads into the write buffer. ``make synth`` at full size reports the worst path that starts in the predictor as the ``mdp`` path: +297 ps, from a buffered set through the lookup compare of D+1 into the set of an SQ entry.
 
 RAM wrapper
 -----------
