@@ -1,7 +1,7 @@
 Design review
 =============
 
-The microarchitecture was reviewed twice before the RTL was written, by reviewers who had only the requirements and the plan. They worked concrete cases through the plan and reported the faults they could show. Each row below is one such case, with the change that was made and the test or run that covers it. A row whose test belongs to a part that is not built yet says so, and the case stands in the test plan of :doc:`verification`.
+The microarchitecture was reviewed twice before the RTL was written, by reviewers who had only the requirements and the plan, and its later changes (the predictor, the acquire check, atomics and fences, the register-only violation filter and the store buffer) once more. The reviewers worked concrete cases through the plan and reported the faults they could show. Each row below is one such case, with the change that was made and the test or run that covers it. A test that still fails is listed in :doc:`known_issues`.
 
 First review
 ------------
@@ -33,7 +33,7 @@ First review
    * - Store-buffering litmus with ``fence w,r`` on two harts. Each later load performs early and is marked by the other hart's store, but the check ran only for fences whose predecessor set contains R, so both loads return 0.
      - data corruption
      - The acquire check runs for every FENCE whose successor set contains R, for FENCE.TSO and for atomics with aq.
-     - ``fence_litmus_sb``, a known issue until fences are built
+     - ``fence_litmus_sb``
    * - An 8-byte load at line offset 60. The first pass reads stale bytes of the first line, the second pass overwrites the LQ entry with the second line, and an older store to the first line then resolves without a flush.
      - data corruption
      - The LQ entry keeps a split flag and both halves. The reverse search, marking and the load-load check use both, and a replay of either half redoes both.
@@ -53,11 +53,11 @@ First review
    * - A load allocated in cycle D with its address in D+1 reaches S1 in D+2 before the predictor answers, replays and misses the load-to-use target. If 12.5% of loads did so, throughput would stop at 87.5%.
      - target miss
      - The SSIT is addressed from the dispatch port in D, the answer is in the LQ entry by the end of D+2, and the check is in S2.
-     - not built yet (predictor). The directed test is in the test plan
+     - ``mdp_addr_next``
    * - Training needs the current store-set IDs of both PCs, which are two more reads of SSIT replicas already busy with four lookups, and a store dispatched again after the flush can read the old row and violate again.
      - cannot be built, extra violations
      - Each LQ and SQ entry keeps its store-set ID, so training only writes. A small write buffer in front of the SSIT replicas bypasses into the lookups.
-     - not built yet (predictor). The target-4 loop and a test with dispatch right after training are in the test plan
+     - ``mdp_loop`` (target 4) and ``mdp_redispatch``
    * - The store buffer drains one entry a cycle, which equals the store-address rate, so every burst of commits and every idle cycle is lost for good.
      - target miss
      - The buffer drains up to two entries a cycle through two store lanes, in order. The throughput stimulus is naturally aligned.
@@ -85,19 +85,19 @@ Second review
    * - LR reads x and sets the reservation. SC finds it valid and raises its request, which the L1D holds off while another hart invalidates the line and writes x. The L1D then accepts the SC, which writes over the other hart's value and reports no failure.
      - data corruption
      - The L1D keeps the reservation, sets it at LR's array read and checks it in the same step as the SC write. The response carries the SC outcome.
-     - ``model_sc_remote``, a known issue until atomics are built
+     - ``model_sc_remote``
    * - The LFST names SQ 5 for a store that committed long ago. A load of that set and a younger store that reuses SQ 5 are dispatched together, the load waits for SQ 5's address, and that store needs the load's result. The same reuse can leave a load linked to store data that falls again.
      - hang
      - Every wait on an SQ index is qualified by the load's own mask bit for that entry. A clear bit means the store has committed, which ends the wait.
-     - ``review_link_reuse`` for the data link. The predicted wait is not built yet, and its test is in the test plan
+     - ``review_link_reuse`` for the data link and ``mdp_stale_index`` for the predicted wait
    * - An AMO at the ROB head has been accepted by the L1D when the ROB flushes from that position for an interrupt. The L1D performs the AMO, and it is performed again after it is fetched again.
      - data corruption
      - Once an SC or AMO is at the ROB head, the ROB must not flush its position until it commits unless it completed with an exception. A checker flags such a flush.
-     - ``model_amo_head_flush`` and the port checker in every test. The test is a known issue until atomics are built
+     - ``model_amo_head_flush`` and the port checker in every test
    * - A plain LR of x waits for the ROB head while a younger load of x completes with 0. Another hart writes x=1 and the younger load is marked, and the LR then returns 1. The LR does not pass through S2, so no load-load check is made, and without aq no acquire check either.
      - data corruption (RVWMO)
      - Every LR runs the acquire check, with or without aq, and any flush request it raises is output no later than its completion.
-     - ``model_lr_load``, a known issue until atomics are built
+     - ``model_lr_load``
    * - The SQ tail is 10 and SQ 9 holds an older store of x=1. One group holds a store of x=2, allocated SQ 10, followed by a load of x. With the mask split at the allocation cycle's tail, bit 9 is in the lower part and bit 10 in the upper part, and the select prefers the lower part, so the load returns 1.
      - data corruption
      - Each load's mask is split at its own SQ position, which is the tail plus the number of older SQ ops in its group.

@@ -161,31 +161,34 @@ module chl_mdp (
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire [MDP_IDX_W-1:0] pcidx = lookup_pcidx[s*MDP_IDX_W+:MDP_IDX_W];
-      reg bypass_hit;
-      reg [SET_W-1:0] bypass_set;
-      reg bypass_hit_l1;
-      reg [SET_W-1:0] bypass_set_l1;
+      wire [MDP_IDX_W-1:0] pcidx_l1 = look_pcidx_l1[s*MDP_IDX_W+:MDP_IDX_W];
+      reg drain_hit_l1;
+      reg [SET_W-1:0] drain_set_l1;
       reg valid_l1;
+      reg buffer_hit_l1;
+      reg [SET_W-1:0] buffer_set_l1;
       wire [SET_W-1:0] ram_set_l1;
       integer slot;
 
-      // the entry drained in this cycle is still in the buffer, so a read of its row that
-      // collides with the write never has to be trusted
-      always @(*) begin
-        bypass_hit = 1'b0;
-        bypass_set = {SET_W{1'b0}};
-        for (slot = 0; slot < WBUF_ENTRIES; slot = slot + 1) begin
-          if (wbuf_valid[slot] && (wbuf_idx[slot*MDP_IDX_W+:MDP_IDX_W] == pcidx)) begin
-            bypass_hit = 1'b1;
-            bypass_set = wbuf_set[slot*SET_W+:SET_W];
-          end
-        end
+      // the macro read of a row written in the same cycle is undefined, so the drained write is
+      // taken from the buffer instead
+      always @(posedge clk) begin
+        drain_hit_l1 <= wbuf_drain & (drain_idx == pcidx);
+        drain_set_l1 <= drain_set;
+        valid_l1 <= mdp_valid[pcidx];
       end
 
-      always @(posedge clk) begin
-        bypass_hit_l1 <= bypass_hit;
-        bypass_set_l1 <= bypass_set;
-        valid_l1 <= mdp_valid[pcidx];
+      // the buffer of d+1 holds every write not yet drained, including those of a training
+      // pushed at the end of d
+      always @(*) begin
+        buffer_hit_l1 = 1'b0;
+        buffer_set_l1 = {SET_W{1'b0}};
+        for (slot = 0; slot < WBUF_ENTRIES; slot = slot + 1) begin
+          if (wbuf_valid[slot] && (wbuf_idx[slot*MDP_IDX_W+:MDP_IDX_W] == pcidx_l1)) begin
+            buffer_hit_l1 = 1'b1;
+            buffer_set_l1 = wbuf_set[slot*SET_W+:SET_W];
+          end
+        end
       end
 
       chl_ram_1r1w #(
@@ -201,8 +204,11 @@ module chl_mdp (
           .wdata(drain_set)
       );
 
-      assign look_has_l1[s] = bypass_hit_l1 | valid_l1;
-      assign look_set_l1[s*SET_W+:SET_W] = bypass_hit_l1 ? bypass_set_l1 : ram_set_l1;
+      wire early_hit_l1 = buffer_hit_l1 | drain_hit_l1;
+      wire [SET_W-1:0] early_set_l1 = buffer_hit_l1 ? buffer_set_l1 : drain_set_l1;
+
+      assign look_has_l1[s] = early_hit_l1 | valid_l1;
+      assign look_set_l1[s*SET_W+:SET_W] = early_hit_l1 ? early_set_l1 : ram_set_l1;
     end
   endgenerate
 
@@ -284,8 +290,8 @@ module chl_mdp (
 
   // training, one cycle after the violation pick to keep the entry reads off its path
   reg train_t1;
-  reg [LQ_IDX_W-1:0] train_lq_idx_t1;
-  reg [SQ_IDX_W-1:0] train_sq_idx_t1;
+  reg [LQ_ENTRIES-1:0] train_lq_onehot_t1;
+  reg [SQ_ENTRIES-1:0] train_sq_onehot_t1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,10 +301,22 @@ module chl_mdp (
     end
   end
 
-  always @(posedge clk) begin
-    train_lq_idx_t1 <= rp_train_lq_idx;
-    train_sq_idx_t1 <= rp_train_sq_idx;
-  end
+  // the indices are decoded before the register, which keeps the decode off the set reads
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_train_lq
+      localparam [LQ_IDX_W-1:0] ENTRY = e;
+      always @(posedge clk) begin
+        train_lq_onehot_t1[e] <= rp_train_lq_idx == ENTRY;
+      end
+    end
+
+    for (e = 0; e < SQ_ENTRIES; e = e + 1) begin : g_train_sq
+      localparam [SQ_IDX_W-1:0] ENTRY = e;
+      always @(posedge clk) begin
+        train_sq_onehot_t1[e] <= rp_train_sq_idx == ENTRY;
+      end
+    end
+  endgenerate
 
   // s1 set compare, qualified by the load's own mask so that a reused sq index never holds it
   reg lp0_pred_read;
@@ -328,11 +346,10 @@ module chl_mdp (
         lp1_pred_read = lq_pred[row];
         lp1_set_s1 = lq_set[row*SET_W+:SET_W];
       end
-      if (train_lq_idx_t1 == row[LQ_IDX_W-1:0]) begin
-        train_load_has   = lq_has_set[row];
-        train_load_set   = lq_set[row*SET_W+:SET_W];
-        train_load_pcidx = lq_pcidx[row*MDP_IDX_W+:MDP_IDX_W];
-      end
+      train_load_has = train_load_has | (train_lq_onehot_t1[row] & lq_has_set[row]);
+      train_load_set = train_load_set | ({SET_W{train_lq_onehot_t1[row]}} & lq_set[row*SET_W+:SET_W]);
+      train_load_pcidx = train_load_pcidx |
+          ({MDP_IDX_W{train_lq_onehot_t1[row]}} & lq_pcidx[row*MDP_IDX_W+:MDP_IDX_W]);
     end
   end
 
@@ -379,9 +396,23 @@ module chl_mdp (
   assign mdp_lp1_s2_wait = |lp1_hold_s2;
   assign mdp_lp1_s2_sq   = highest_index((|lp1_hold_lo_s2) ? lp1_hold_lo_s2 : lp1_hold_s2);
 
-  wire [MDP_IDX_W-1:0] train_store_pcidx = sq_pcidx[train_sq_idx_t1*MDP_IDX_W+:MDP_IDX_W];
-  wire [SET_W-1:0] train_store_set = sq_set[train_sq_idx_t1*SET_W+:SET_W];
-  wire train_store_has = sq_has_set[train_sq_idx_t1];
+  reg [MDP_IDX_W-1:0] train_store_pcidx;
+  reg [SET_W-1:0] train_store_set;
+  reg train_store_has;
+  integer store;
+
+  always @(*) begin
+    train_store_pcidx = {MDP_IDX_W{1'b0}};
+    train_store_set   = {SET_W{1'b0}};
+    train_store_has   = 1'b0;
+    for (store = 0; store < SQ_ENTRIES; store = store + 1) begin
+      train_store_pcidx = train_store_pcidx |
+          ({MDP_IDX_W{train_sq_onehot_t1[store]}} & sq_pcidx[store*MDP_IDX_W+:MDP_IDX_W]);
+      train_store_set = train_store_set |
+          ({SET_W{train_sq_onehot_t1[store]}} & sq_set[store*SET_W+:SET_W]);
+      train_store_has = train_store_has | (train_sq_onehot_t1[store] & sq_has_set[store]);
+    end
+  end
 
   // a new set is named after the store's table index
   wire [SET_W-1:0] train_new_set;
