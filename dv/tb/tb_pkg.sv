@@ -181,6 +181,7 @@ package tb_pkg;
   op_t prog[RING];
   int gen_seq = 0;
   int disp_seq = 0;
+  int disp_high = 0;
   int ret_seq = 0;
   int next_pos = 0;
   int last_progress = 0;

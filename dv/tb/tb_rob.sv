@@ -175,6 +175,7 @@ module tb_rob
     end
     gen_seq = 0;
     disp_seq = 0;
+    disp_high = 0;
     ret_seq = 0;
     drain_q.delete();
     merged.delete();
@@ -598,6 +599,7 @@ module tb_rob
       prog[slot(s)].t_disp = cyc;
       prog[slot(s)].epoch++;
       disp_seq = s + 1;
+      if (disp_seq > disp_high) disp_high = disp_seq;
     end
     for (int i = 0; i < 2; i++) begin
       if (grp_ld[i] >= 0) begin

@@ -48,7 +48,8 @@
       if (iteration < 0) return;
       if (loop_first_request < 0) begin
         loop_first_request = r.cyc;
-        loop_killed_at_first = disp_seq - s - 1;
+        // the ROB may have flushed in this cycle already, so count from the highest dispatch
+        loop_killed_at_first = disp_high - s - 1;
       end else if (prog[slot(s)].t_disp > loop_first_request) begin
         if (loop_redispatched_hits == 0) loop_redispatched_first = iteration;
         loop_redispatched_hits++;
@@ -289,7 +290,11 @@
 
   // cycles counted as the clear timer counts them, the first cycle after reset being one
   task automatic wait_count(int count);
-    while (cyc - reset_first_cycle + 1 < count) tick();
+    // an idle wait on purpose, which the commit watchdog must not count as a stall
+    while (cyc - reset_first_cycle + 1 < count) begin
+      last_progress = cyc;
+      tick();
+    end
   endtask
 
   task automatic loop_kept(string when);
