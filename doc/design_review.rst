@@ -102,3 +102,35 @@ Second review
      - data corruption
      - Each load's mask is split at its own SQ position, which is the tail plus the number of older SQ ops in its group.
      - ``review_group_split``
+
+Review of the later changes
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 32 20
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - The replay unit picks a store-load candidate in cycle P and outputs the request and the training in P+1. The ROB flushes in that same cycle, and the store and the load are dispatched again in P+2. Their lookups read the table before the training is written, so the store gets no set, the load is not predicted, and the pair violates again.
+     - extra violation
+     - A lookup compares its registered index with the whole training write buffer again in the cycle after its table read, so it sees every training whose request was output in the cycle before the lookup. The clear rule is stated through the same buffer.
+     - the bound predictor checker (``a_lookup_sees_training``) in every test, ``mdp_redispatch``, ``mdp_loop``
+   * - Trainings output in T, T+1, T+2, T+4 and T+5. The specification kept the last one because it follows only one training in consecutive cycles, while the four-entry write buffer has three writes left after its drain and drops it.
+     - specification gap
+     - The specification states the occupancy rule of the buffer (two writes for each training, one drained a cycle, a training kept when at most two writes remain after the drain of the next cycle), because no buffer depth makes a rule on consecutive cycles exact.
+     - the bound predictor checker (``a_wbuf_rule``) in every test
+   * - A load is allocated while CTRL.MDP_DISABLE is 1 and its PC has a set. A store then resolves past it and the request trains. The specification gave the load no set for training, while the predictor used the set and so merged three PCs into one set.
+     - specification gap
+     - MDP_DISABLE clears only the predicted bit of a load. The load keeps its set, and training uses it.
+     - ``mdp_disable``
+   * - Two harts run ``sw x; fence w,r; lw y`` and ``sw y; fence w,r; lw x``. Both loads read 0 early, both stores drain, and both fences run their acquire checks before either hart's invalidation arrives, so both loads retire with 0, which RVWMO forbids.
+     - data corruption (RVWMO)
+     - None in the unit. The L1D contract now requires exclusive ownership for a store-lane or atomic write and delivers the invalidation of every other copy no later than the write's transfer cycle, so the other hart's acquire check sees it.
+     - ``fence_litmus_sb`` with the coherence model of the testbench
+   * - A line-crossing load has its first pass in S1 in the cycle of an older overlapping store's address, and the store's data is there. The store completes in N+3 and the flush request, held to A3, goes out in N+4, while the specification said that a store never completes before the request its address causes.
+     - specification gap
+     - The specification states the one-cycle exception. The request is never later than the load's own writeback, so the ROB still sees it before the load can retire.
+     - ``flush_crossing_source``, ``meet_store_addr``
