@@ -22,8 +22,6 @@ Failing tests
      - State
    * - ``flush_wait_s3``
      - fails in every round. A load in S1 in the cycle N of an older store's address that goes to a wait in S3 (N+2, or N+3 for a line-crossing load), after a refused request or a miss, gets no store-load flush request, although the specification keeps it a candidate of that store. The load reissues and returns the right value, so only the request and its count in FLUSH_STORE_LOAD are missing
-   * - ``coalesce_pair``, ``coalesce_toggle``, ``coalesce_forward``, ``rand_coalesce_spec``, ``rand_coalesce_dense_spec``
-     - fail, because the store buffer does not merge (coalescing is not built). The first lane transfer of a doubleword that two stores wrote carries only the older store's bytes
 
 Checks not run yet
 ------------------

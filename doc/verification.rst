@@ -70,7 +70,9 @@ Store lanes and coalescing
 
 Each store lane of the L1D model stalls on its own random draw, and ``l1st1_ready`` is raised only in a cycle in which ``l1st0_ready`` is raised. The scoreboard and the port checker count a transfer on either lane from that lane's own valid and ready. The port checker also covers both lanes valid while lane 0 is held.
 
-The list of expected drains holds one element for each store buffer entry. While ``SB_COALESCE`` is 1 and COALESCE_DISABLE, as last written, is 0, a committed doubleword is merged into the youngest element of the same doubleword, unless a lane has shown that element in the commit cycle or earlier or an SQ op other than a store has committed after it. A write of CTRL applies to commits from the cycle after its transfer. The merged bytes replace the element's bytes, the element drains once with the union of both masks, and every store in it must drain no earlier than the second cycle after its own commit. The scoreboard counts merges and refused merges (the youngest element of the doubleword was closed). It also checks the room of the buffer from the list: never more than ``SB_ENTRIES`` elements, and ``cm_ready`` low when fewer than four are free. The port checker keeps its own count only while coalescing is off.
+The list of expected drains holds one element for each store buffer entry, in the order in which the entries were written, and applies the merge rules of the specification at each commit. Each element records its commit cycle and whether an LR, SC, AMO or fence has committed after it. While ``SB_COALESCE`` is 1 and COALESCE_DISABLE, as last written, is 0, a committed doubleword looks for the youngest element of the same doubleword that was written in an earlier cycle. It is merged into that element when at least four elements are older, counting those transferred in the commit cycle itself, and when no LR, SC, AMO or fence has closed the element. Otherwise it takes a new element at the tail. Elements written in the commit cycle are never targets, so two stores committed in one cycle either both merge into one older element, the younger last, or both take new elements. A fence in slot 0 closes every element before the store in slot 1 looks for its target. A write of CTRL applies to commits from the cycle after its transfer.
+
+The merged bytes replace the element's bytes, the element drains once with the union of both masks, and every store in it must drain no earlier than the second cycle after its own commit. The scoreboard counts merges and refused merges (the youngest element of the doubleword was near the head or closed). It also checks the room of the buffer from the list: never more than ``SB_ENTRIES`` elements, and ``cm_ready`` low when fewer than four are free. The port checker keeps its own count while coalescing is off. A store committed with coalescing on stops that count until the count drains to zero, because a merge leaves it above the entries in use.
 
 Atomics
 ~~~~~~~
@@ -150,7 +152,7 @@ Checks
    * - core rules
      - commits only of loads written back and SQ ops completed (stores without exception), no flush at or older than a committing op, no flush of an SC or AMO at the ROB head that did not complete with an exception (a completion with an exception in the flush cycle counts)
    * - store buffer
-     - with coalescing off, committed doublewords never exceed ``SB_ENTRIES``, and ``cm_ready`` is low when fewer than four entries are free
+     - with coalescing off, and no store committed with it on since the count was last zero, committed doublewords never exceed ``SB_ENTRIES``, and ``cm_ready`` is low when fewer than four entries are free
    * - L1D load ports
      - a response exactly two cycles after each accepted request and at no other time (a property of the L1D model)
    * - store lanes
@@ -237,13 +239,15 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - ``flush_wait_s3``
      - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round. Rounds 5 and 6 do the same with an 8-byte load at line offset 60 and a store of its first half, whose second pass is refused or misses in N+1, so the load goes to a wait in S3 in N+3. Its request must be output by N+4
    * - ``coalesce_pair``
-     - with two filler entries held on the lanes, stores of one doubleword commit one per cycle: two words, a doubleword then a halfword inside it, three stores, a byte then a store of another doubleword then a doubleword over the byte, and a line-crossing doubleword over two words, whose halves merge into two entries. A last round commits two stores back to back into an empty buffer with the lanes free. The lane transfers must match the merged entries
+     - with four filler entries of another line held behind the lanes, stores of one doubleword commit one per cycle: two words, a doubleword then a halfword inside it, three stores, a byte then a store of another doubleword then a doubleword over the byte, and a line-crossing doubleword over two words, whose halves merge into two entries. Each round must make the planned number of merges. A last round commits two stores back to back into an empty buffer with the lanes held, and the second must be refused. The lane transfers must match the entries
    * - ``coalesce_draining``
-     - a word store's entry is shown on lane 0, or on lane 1 behind a filler, while both lanes are held, and a store of the same doubleword then commits. It must drain as an entry of its own
+     - a word store commits behind 0, 1, 2, 3 or 4 filler entries on held lanes, so its entry is on lane 0, on lane 1, among the four head entries or just behind them, and a store of the same doubleword then commits. The merge must be refused in the first four cases and taken in the last
+   * - ``coalesce_barrier``
+     - with four filler entries on held lanes, two word stores of one doubleword commit with a ``fence r,rw`` or a FENCE.TSO between them, the fence committed alone or in the cycle of the younger store. The merge must be refused in each case, and taken in a first round without a fence. These fences do not wait for the drain, so the lanes can stay held. An LR, SC or AMO executes only with the store buffer empty, so no older entry is left for it to close
    * - ``coalesce_toggle``
-     - COALESCE_DISABLE is written in the commit cycle of the first or of the second of two word stores of one doubleword committed back to back, turning merging on or off. A write in the first commit's cycle decides the second store, and one in the second commit's cycle does not. Then 3,000 random ops on two lines run while the bit is written with a random value every 20 to 120 cycles
+     - COALESCE_DISABLE is written in the commit cycle of the first or of the second of two word stores of one doubleword committed back to back behind four filler entries, turning merging on or off. A write in the first commit's cycle decides the second store, and one in the second commit's cycle does not. Then 3,000 random ops on two lines run while the bit is written with a random value every 20 to 120 cycles
    * - ``coalesce_forward``
-     - two stores of one doubleword (two words, or a doubleword and a halfword inside it) merge and stay on the held lane 0. Every load inside the doubleword, of each size and alignment, on either pipe, must forward from the merged entry in 4 cycles
+     - two stores of one doubleword (two words, or a doubleword and a halfword inside it) merge behind four filler entries on the held lanes. Every load inside the doubleword, of each size and alignment, on either pipe, must forward from the merged entry in 4 cycles
    * - ``page_crossing``
      - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``
@@ -405,7 +409,6 @@ The testbench takes these readings where the specification leaves room.
 - The two passes of a line-crossing load are in consecutive cycles on its pipe, including after a reissue, so a load written back in cycle W searched its first half in W-4 and its second half in W-3.
 - A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
 - The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
-- Until the specification gives the merge rules of the store buffer, the testbench merges as described under Store lanes and coalescing: into the youngest entry of the doubleword, two stores committed in one cycle included, and never into an entry that a lane has shown or that a fence or atomic has closed.
 - LOADS and STORES count only loads and stores, not LR, SC, AMOs or fences.
 
 Known issues among the tests
@@ -435,8 +438,6 @@ These tests belong to parts that are not built and stand here as the plan for th
      - Planned tests
    * - predictor
      - the aliasing loop of target 4, a predicted load with its address in the cycle after dispatch, dispatch right after training, MDP_CLEAR and PRED_WAIT
-   * - coalescing
-     - a merge refused because a fence or an atomic committed between the two stores, which needs fences in the testbench
    * - control changes
      - a CTRL write in the middle of traffic, which applies to loads entering S1 after it
 

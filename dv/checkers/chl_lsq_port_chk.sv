@@ -327,6 +327,7 @@ module chl_lsq_port_chk (
   integer sb_used;
   integer now;
   reg coalesce_off;
+  reg sb_exact;
   reg sb_tracked;
   reg atom_held;
   integer atom_out;
@@ -515,7 +516,7 @@ module chl_lsq_port_chk (
           !(cpl0_valid && cpl0_exc && cpl0_rob == sq_rob[i]) && !(cpl1_valid && cpl1_exc && cpl1_rob == sq_rob[i]))
         head_atomic_flush = 1'b1;
 
-    sb_tracked = !SB_COALESCE || coalesce_off;
+    sb_tracked = (!SB_COALESCE || coalesce_off) && sb_exact;
     atom_fresh = l1at_req_valid && !atom_held;
     atom_req_ok = head_ready(sq_head) && sq_addr[sq_head] && !sq_fault[sq_head] &&
         (sq_kind[sq_head] == KIND_LR || sq_data[sq_head]) &&
@@ -562,6 +563,7 @@ module chl_lsq_port_chk (
       sb_used = 0;
       now = 0;
       coalesce_off = 1'b0;
+      sb_exact = 1'b1;
       atom_held = 1'b0;
       atom_out = 0;
     end else begin
@@ -614,6 +616,7 @@ module chl_lsq_port_chk (
         end
         for (k = 0; k < cm_sq_cnt && sq_count > 0; k = k + 1) begin
           if (sq_kind[sq_head] == KIND_STORE) sb_used = sb_used + sq_dws[sq_head];
+          if (sq_kind[sq_head] == KIND_STORE && SB_COALESCE && !coalesce_off) sb_exact = 1'b0;
           sq_live[sq_head] = 1'b0;
           sq_head = sq_next(sq_head, 1);
           sq_count = sq_count - 1;
@@ -623,6 +626,9 @@ module chl_lsq_port_chk (
       if (l1st0_valid && l1st0_ready) sb_used = sb_used - 1;
       if (l1st1_valid && l1st1_ready) sb_used = sb_used - 1;
       if (sb_used < 0) sb_used = 0;
+
+      // a merge leaves the count above the entries in use, until the buffer has drained
+      if (sb_used == 0) sb_exact = 1'b1;
 
       if (fl_valid) begin
         while (lq_count > 0 && !rob_older(lq_rob[lq_next(lq_tail, LQ_ENTRIES - 1)], fl_rob)) begin

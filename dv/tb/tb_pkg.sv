@@ -347,9 +347,13 @@ package tb_pkg;
     int seq;
     int part;
     int id;
+    int t_write;
     bit closed;
   } drain_t;
   drain_t drain_q[$];
+
+  // a merge target needs this many older entries in the buffer
+  localparam int SB_MERGE_OLDER = 4;
 
   // op geometry
   function automatic int nbytes(bit [1:0] size);

@@ -361,6 +361,8 @@ module tb_rob
   endtask
 
   // store buffer drain against the committed stream
+  int drained_now = 0;
+
   task automatic take_drain(int lane, bit [DW_W-1:0] dw, bit [63:0] data, bit [7:0] mask);
     drain_t e;
     bit [63:0] keep = 0;
@@ -369,6 +371,7 @@ module tb_rob
       return;
     end
     e = drain_q.pop_front();
+    drained_now++;
     for (int i = 0; i < 8; i++) if (e.mask[i]) keep[8*i+:8] = 8'hff;
     if (longint'(dw) != e.dw || mask != e.mask || (data & keep) != e.data)
       fail($sformatf("lane %0d drained dw %h mask %b data %h, expected dw %h mask %b data %h (%s)",
@@ -393,19 +396,19 @@ module tb_rob
     return SB_COALESCE != 0 && !ctrl_value[CTRL_COALESCE_DISABLE_BIT];
   endfunction
 
-  // the youngest entry of the doubleword takes the new one, unless a lane has shown it or a fence
-  // or atomic committed after it
+  // Entries transferred in this cycle have already left drain_q but were in the buffer at its start,
+  // so they count among the older entries of a target.
   function automatic int merge_target(int k);
-    for (int j = k - 1; j >= 0; j--)
-      if (drain_q[j].dw == drain_q[k].dw) begin
-        if (!drain_q[j].closed) return j;
-        st_merges_refused++;
-        return -1;
-      end
+    for (int j = k - 1; j >= 0; j--) begin
+      if (drain_q[j].dw != drain_q[k].dw || drain_q[j].t_write == cyc) continue;
+      if (j + drained_now >= SB_MERGE_OLDER && !drain_q[j].closed) return j;
+      st_merges_refused++;
+      return -1;
+    end
     return -1;
   endfunction
 
-  // the store's own entries are the last ones of the drain stream, and other SQ ops close every entry
+  // the store's own entries are the last ones of the drain stream
   function automatic void place_store(int s);
     bit [15:0] op = op_word(s);
     int k = drain_q.size() - prog[slot(s)].n_parts;
@@ -413,6 +416,7 @@ module tb_rob
       sb_barrier();
       return;
     end
+    for (int i = k; i < drain_q.size(); i++) drain_q[i].t_write = cyc;
     while (k < drain_q.size()) begin
       int j;
       drain_q[k].id = entry_ids++;
@@ -432,6 +436,7 @@ module tb_rob
     end
   endfunction
 
+  // an SQ op other than a store closes every entry written before it, also in its own commit cycle
   function automatic void sb_barrier();
     foreach (drain_q[j]) drain_q[j].closed = 1'b1;
   endfunction
@@ -461,8 +466,7 @@ module tb_rob
   endtask
 
   task automatic sample_drain();
-    if (l1st0_valid && drain_q.size() > 0) drain_q[0].closed = 1'b1;
-    if (l1st1_valid && drain_q.size() > 1) drain_q[1].closed = 1'b1;
+    drained_now = 0;
     if (l1st1_valid && l1st1_ready && !(l1st0_valid && l1st0_ready))
       fail("lane 1 transferred without lane 0");
     if (l1st0_valid && l1st0_ready) take_drain(0, l1st0_addr, l1st0_data, l1st0_mask);

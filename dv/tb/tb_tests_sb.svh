@@ -1,7 +1,7 @@
   function automatic bit sb_test_owns(string name);
     case (name)
       "flush_crossing_source", "flush_cancel_candidate", "flush_wait_s3", "coalesce_pair", "coalesce_draining",
-          "coalesce_toggle", "coalesce_forward", "rand_coalesce_spec", "rand_coalesce_dense_spec":
+          "coalesce_barrier", "coalesce_toggle", "coalesce_forward", "rand_coalesce_spec", "rand_coalesce_dense_spec":
         return 1;
       default: return 0;
     endcase
@@ -18,6 +18,7 @@
       "flush_wait_s3": t_flush_wait_s3();
       "coalesce_pair": t_coalesce_pair();
       "coalesce_draining": t_coalesce_draining();
+      "coalesce_barrier": t_coalesce_barrier();
       "coalesce_toggle": t_coalesce_toggle();
       "coalesce_forward": t_coalesce_forward();
       "rand_coalesce_spec": t_rand_coalesce(0);
@@ -252,16 +253,19 @@
     wait_retired(s);
   endtask
 
-  // two fillers of another line sit on the held lanes, so the entries behind them are never shown
-  task automatic fill_lanes();
-    int f0;
-    int f1;
+  // fillers of the last pool line wait behind the held lanes, so the entries after them can take merges
+  task automatic fill_lanes(int n = SB_MERGE_OLDER);
+    int last = -1;
+    int filler_line = line_pool.size() - 1;
     lane_hold = 1;
-    f0 = push_store(at(3, 8 * urand(0, 3)), SIZE_DOUBLE, urand64());
-    f1 = push_store(at(3, 32 + 8 * urand(0, 3)), SIZE_DOUBLE, urand64());
-    commit_through(f1);
-    tick(3);
-    if (drain_q.size() < 2 || !drain_q[0].closed || !drain_q[1].closed) fail("setup: fillers not shown on both lanes");
+    for (int i = 0; i < n; i++) last = push_store(at(filler_line, 8 * i), SIZE_DOUBLE, urand64());
+    if (n > 0) begin
+      commit_through(last);
+      tick(3);
+    end
+    if (drain_q.size() != n || (n > 0 && !l1st0_valid) || (n > 1 && !l1st1_valid))
+      fail($sformatf("setup: %0d fillers planned, the reference holds %0d and the lanes show %0d", n,
+                     drain_q.size(), int'(l1st0_valid) + int'(l1st1_valid)));
   endtask
 
   function automatic void expect_entries(int n, int merges_before, int merges, string what);
@@ -273,17 +277,18 @@
   // stores of one doubleword, each committed alone and back to back
   task automatic t_coalesce_pair();
     string what[6] = '{"two words", "doubleword then halfword", "byte, another doubleword, then doubleword",
-                       "three stores", "line-crossing doubleword over two words", "empty buffer, no fillers"};
-    make_pools(4, 0);
+                       "three stores", "line-crossing doubleword over two words", "two words at the head"};
+    make_pools(5, 0);
     all_present();
     line_present[line_pool[0]+1] = 1;
     coalesce_write(1);
     for (int round = 0; round < 6; round++) begin
       int stores[$];
-      int merges_start = st_merges;
-      int fillers = round == 5 ? 0 : 2;
+      int merges_start;
+      int refused_start;
+      int fillers = round == 5 ? 0 : SB_MERGE_OLDER;
       commit_limit = gen_seq;
-      if (fillers > 0) fill_lanes();
+      fill_lanes(fillers);
       case (round)
         0: begin
           stores.push_back(push_store(at(0, 0), SIZE_WORD, urand64()));
@@ -315,6 +320,7 @@
       endcase
       foreach (stores[i]) wait_done(stores[i]);
       merges_start = st_merges;
+      refused_start = st_merges_refused;
       foreach (stores[i]) commit_through(stores[i]);
       for (int i = 1; i < stores.size(); i++)
         if (prog[slot(stores[i])].t_commit != prog[slot(stores[i-1])].t_commit + 1)
@@ -322,50 +328,110 @@
       case (round)
         2: expect_entries(fillers + 2, merges_start, 1, what[round]);
         4: expect_entries(fillers + 2, merges_start, 2, what[round]);
+        5: expect_entries(fillers + 2, merges_start, 0, what[round]);
         default: expect_entries(fillers + 1, merges_start, stores.size() - 1, what[round]);
       endcase
+      if (round == 5 && st_merges_refused == refused_start) fail("setup: no merge refused at the head");
       tick(3);
       lane_hold = 0;
       commit_limit = NEVER;
       wait_idle();
-      $display("coalesce: %s, %0d stores drained as %0d entries", what[round], stores.size(),
-               stores.size() - (st_merges - merges_start));
+      $display("coalesce: %s, %0d stores, %0d merges", what[round], stores.size(), st_merges - merges_start);
     end
   endtask
 
-  // the older entry is on a lane when the younger store commits
+  // the older entry of the doubleword has 0 to 4 older entries when the younger store commits
   task automatic t_coalesce_draining();
-    make_pools(4, 0);
+    int refused = 0;
+    make_pools(5, 0);
     all_present();
     coalesce_write(1);
-    for (int round = 0; round < 4; round++) begin
-      int lane = round % 2;
+    for (int round = 0; round < 6; round++) begin
+      int older = round % (SB_MERGE_OLDER + 1);
+      bit take = older == SB_MERGE_OLDER;
       int a;
       int b;
       int merges_start;
+      int refused_start;
       commit_limit = gen_seq;
-      lane_hold = 1;
-      if (lane == 1) commit_through(push_store(at(3, 0), SIZE_DOUBLE, urand64()));
+      fill_lanes(older);
       a = push_store(at(0, 8 * round), SIZE_WORD, urand64());
-      b = push_store(at(0, 8 * round + 2 * (round / 2)), round < 2 ? SIZE_WORD : SIZE_HALF, urand64());
+      b = push_store(at(0, 8 * round + 2 * (round % 2)), round % 2 == 0 ? SIZE_WORD : SIZE_HALF, urand64());
+      wait_done(a);
+      wait_done(b);
       commit_through(a);
       tick(3);
-      if (drain_q.size() != lane + 1 || !drain_q[lane].closed) fail($sformatf("setup: entry not shown on lane %0d", lane));
       merges_start = st_merges;
+      refused_start = st_merges_refused;
       commit_through(b);
-      expect_entries(lane + 2, merges_start, 0, "store behind an entry on a lane");
+      expect_entries(older + (take ? 1 : 2), merges_start, take ? 1 : 0, "store behind an entry near the head");
+      if (st_merges_refused - refused_start != (take ? 0 : 1))
+        fail($sformatf("setup: %0d merges refused with %0d older entries", st_merges_refused - refused_start, older));
+      refused += st_merges_refused - refused_start;
       tick(3);
       lane_hold = 0;
       commit_limit = NEVER;
       wait_idle();
-      $display("coalesce: entry on lane %0d took no merge", lane);
+      $display("coalesce: entry with %0d older entries %s", older, take ? string'("took the merge") : string'("refused the merge"));
     end
-    if (st_merges_refused < 4) fail($sformatf("only %0d merges refused", st_merges_refused));
+    if (refused < SB_MERGE_OLDER) fail($sformatf("only %0d merges refused", refused));
+  endtask
+
+  // a fence between two stores of one doubleword, committed alone or in the cycle of the younger store
+  task automatic t_coalesce_barrier();
+    string shape[5] = '{"no fence", "FENCE r,rw alone", "FENCE r,rw beside the younger store",
+                        "FENCE.TSO alone", "FENCE.TSO beside the younger store"};
+    int refused = 0;
+    make_pools(5, 0);
+    all_present();
+    coalesce_write(1);
+    for (int round = 0; round < 5; round++) begin
+      bit fenced = round > 0;
+      bit beside = round == 2 || round == 4;
+      int a;
+      int f = -1;
+      int b;
+      int merges_start;
+      int refused_start;
+      commit_limit = gen_seq;
+      fill_lanes();
+      a = push_store(at(0, 8 * round), SIZE_WORD, urand64());
+      if (fenced) f = push_fence(round >= 3, 1, 0, 1, 1);
+      b = push_store(at(0, 8 * round + 4), SIZE_WORD, urand64());
+      wait_done(a);
+      wait_done(b);
+      merges_start = st_merges;
+      refused_start = st_merges_refused;
+      commit_through(a);
+      if (fenced) begin
+        if (beside) begin
+          wait_done(f);
+          commit_through(b);
+          if (prog[slot(f)].t_commit != prog[slot(b)].t_commit)
+            fail($sformatf("setup: %s, fence and store committed in cycles %0d and %0d", shape[round],
+                           prog[slot(f)].t_commit, prog[slot(b)].t_commit));
+        end else begin
+          commit_through(f);
+          commit_through(b);
+        end
+      end else commit_through(b);
+      expect_entries(SB_MERGE_OLDER + (fenced ? 2 : 1), merges_start, fenced ? 0 : 1, shape[round]);
+      if (st_merges_refused - refused_start != (fenced ? 1 : 0))
+        fail($sformatf("%s: %0d merges refused, planned %0d", shape[round], st_merges_refused - refused_start,
+                       fenced ? 1 : 0));
+      refused += st_merges_refused - refused_start;
+      $display("coalesce: %s, %0d merge", shape[round], st_merges - merges_start);
+      tick(3);
+      lane_hold = 0;
+      commit_limit = NEVER;
+      wait_idle();
+    end
+    if (refused == 0) fail("no merge refused behind a fence");
   endtask
 
   // COALESCE_DISABLE written in the cycle of the first or of the second of two commits
   task automatic t_coalesce_toggle();
-    make_pools(4, 0);
+    make_pools(5, 0);
     all_present();
     coalesce_write(1);
     for (int round = 0; round < 8; round++) begin
@@ -397,7 +463,8 @@
       end
       if (ctrl_write_cyc != w || prog[slot(a + int'(second))].t_commit != w || prog[slot(b)].t_commit != prog[slot(a)].t_commit + 1)
         fail("setup: write and commits not in the planned cycles");
-      expect_entries(on != second ? 3 : 4, merges_start, on != second ? 1 : 0, "write beside the commits");
+      expect_entries(SB_MERGE_OLDER + (on != second ? 1 : 2), merges_start, on != second ? 1 : 0,
+                     "write beside the commits");
       $display("coalesce: merging turned %s in the cycle of the %s commit, %0d merge", on ? "on" : "off",
                second ? "second" : "first", st_merges - merges_start);
       tick(3);
@@ -422,10 +489,10 @@
     $display("coalesce: %0d merges under random toggles", st_merges);
   endtask
 
-  // loads served by a merged entry held on lane 0
+  // loads served by a merged entry behind fillers on the held lanes
   task automatic t_coalesce_forward();
     int fast = 0;
-    make_pools(4, 0);
+    make_pools(5, 0);
     all_present();
     coalesce_write(1);
     for (int round = 0; round < 4; round++) begin
@@ -435,6 +502,7 @@
       int merges_start = st_merges;
       bit [PA_W-1:0] base = at(round, 8 * urand(0, 7));
       commit_limit = gen_seq;
+      fill_lanes();
       if (round < 2) begin
         a = push_store(base, SIZE_WORD, urand64());
         b = push_store(base + 4, SIZE_WORD, urand64());
@@ -449,13 +517,13 @@
           hold(s);
           lds.push_back(s);
         end
-      lane_hold = 1;
       wait_done(a);
       wait_done(b);
+      merges_start = st_merges;
       commit_through(a);
       commit_through(b);
       tick(3);
-      expect_entries(1, merges_start, 1, "two stores into one entry");
+      expect_entries(SB_MERGE_OLDER + 1, merges_start, 1, "two stores into one entry");
       foreach (lds[i]) let_addr(lds[i]);
       foreach (lds[i]) wait_done(lds[i], 200);
       foreach (lds[i]) begin
