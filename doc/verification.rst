@@ -409,6 +409,7 @@ The testbench takes these readings where the specification leaves room.
 - The two passes of a line-crossing load are in consecutive cycles on its pipe, including after a reissue, so a load written back in cycle W searched its first half in W-4 and its second half in W-3.
 - A line-crossing load touching an error line in either half completes with cause 5, and a crossing access with an address generation fault is written back 4 cycles after its address at the earliest.
 - The load-load check works on lines, so two loads of different doublewords of one line are ordered as well.
+- The search of a load in S1 in the cycle after an SC or AMO commits can still find that op, so an overlapping load whose address came in the commit cycle may replay instead of writing back in 4 cycles.
 - LOADS and STORES count only loads and stores, not LR, SC, AMOs or fences.
 
 Known issues among the tests

@@ -743,7 +743,8 @@ module tb_rob
       bit in_sb;
       if (!prog[slot(o)].is_store) continue;
       if (prog[slot(o)].kind != KIND_STORE) begin
-        if (prog[slot(o)].t_commit <= t.t0) continue;
+        // the S1 search in the cycle after a commit can still find the SC or AMO, and the load then replays
+        if (prog[slot(o)].t_commit < t.t0 || (prog[slot(o)].t_commit == t.t0 && !writes_mem(o))) continue;
         if (prog[slot(o)].t_addr > t.t0) return 0;
         if (writes_mem(o) && ranges_overlap(prog[slot(o)].addr, nbytes(prog[slot(o)].size), a, n)) return 0;
         continue;
