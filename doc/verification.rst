@@ -330,7 +330,7 @@ These tests run in speculative mode. The ``model_`` tests are the protocol model
    * - ``model_sc_remote``
      - LR x commits, the SC's request is held on the atomic port, and the other hart writes x 2 or 1 cycles before, in, or 1 or 2 cycles after the cycle in which the L1D takes the SC, performing it in that cycle (rounds 1 to 5) or 0 to 3 cycles later (rounds 6 to 8). The SC must fail exactly when the write came before the step, and a younger load must return the other hart's value
    * - ``model_fence_mark``
-     - a ``fence r,r`` is held off the head by an older load while a younger load of a remote line performs. The older load is released and the invalidation is sent 0 to 13 cycles later. When the invalidation comes three or more cycles before the fence's completion C, the load must be named by an acquire request by C and return the new version. The sweep must place the invalidation in C-3, whose mark is written in the cycle of the check, and in C-2
+     - a ``fence r,r`` is held off the head by an older load while a younger load of a remote line performs. The older load is released and the invalidation is sent 0 to 13 cycles later. The fence's completion does not follow the release by a fixed delay, so rounds with delays of 0 to 7 are repeated, up to 48 times, until C-3 and C-2 have both been met. When the invalidation comes three or more cycles before the fence's completion C, the load must be named by an acquire request by C and return the new version. The sweep must place the invalidation in C-3, whose mark is written in the cycle of the check, and in C-2
    * - ``model_drain_invalidate``
      - a store, ``fence rw,rw`` and a load of its address that forwards from the SQ (round 1) or from the store buffer (round 2). The store's drain and the other hart's write of the line happen in one cycle. The load must be named by an acquire request and return the other hart's value
 

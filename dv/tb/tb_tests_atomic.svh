@@ -647,49 +647,64 @@
     print_atomic_stats();
   endtask
 
-  // the invalidation is swept across the fence's check, which runs two cycles before the completion C
+  // one invalidation d cycles after the holder may commit, placed against the fence completion C
+  task automatic fence_mark_round(int d, output int offset);
+    longint y = remote_pool[0];
+    int holder;
+    int fence;
+    int ld;
+    int count;
+    int sent;
+    int done;
+    int f;
+    int v0;
+    bit flushed;
+    line_present[y] = 1;
+    holder = push_load(at(d % 4, 8 * (d % 8)), SIZE_DOUBLE, 0);
+    fence = push_fence(0, 1, 0, 1, 0);
+    ld = push_load(remote_at(0, 8 * (d % 8)), SIZE_DOUBLE, 0);
+    commit_limit = holder;
+    wait_done(ld);
+    tick(2);
+    v0 = remote_version[y];
+    commit_limit = NEVER;
+    tick(d);
+    count = st_coh;
+    coh_next_line = y;
+    coh_next_kind = COH_INVALIDATE;
+    wait_coh(count, sent);
+    wait_idle();
+    done = prog[slot(fence)].t_done;
+    f = fr_first(ld, sent, FLUSH_ACQUIRE);
+    flushed = f >= 0 && f <= done;
+    offset = sent - done;
+    $display("fence mark: invalidation in cycle C%0d of the fence completion C, %s", offset,
+             flushed ? "flush request by C" : "no flush request by C");
+    if (sent <= done - 3 && !flushed)
+      fail($sformatf("invalidation in cycle %0d, before the fence's check, and no acquire flush request by its completion in cycle %0d",
+                     sent, done));
+    if (sent <= done - 3 && load_version(ld) != v0 + 1) fail("the load after the fence returned the old version");
+  endtask
+
+  // The fence completes a varying number of cycles after the holder's commit, so the short delays are
+  // tried again until both cycles next to the check have been met.
   task automatic t_model_fence_mark();
     int seen[int];
+    int offset;
+    int retries = 0;
     make_pools(4, 0);
     make_remote(1);
     all_present();
     for (int d = 0; d < 14; d++) begin
-      longint y = remote_pool[0];
-      int holder;
-      int fence;
-      int ld;
-      int count;
-      int sent;
-      int done;
-      int f;
-      int v0;
-      bit flushed;
-      line_present[y] = 1;
-      holder = push_load(at(d % 4, 8 * (d % 8)), SIZE_DOUBLE, 0);
-      fence = push_fence(0, 1, 0, 1, 0);
-      ld = push_load(remote_at(0, 8 * (d % 8)), SIZE_DOUBLE, 0);
-      commit_limit = holder;
-      wait_done(ld);
-      tick(2);
-      v0 = remote_version[y];
-      commit_limit = NEVER;
-      tick(d);
-      count = st_coh;
-      coh_next_line = y;
-      coh_next_kind = COH_INVALIDATE;
-      wait_coh(count, sent);
-      wait_idle();
-      done = prog[slot(fence)].t_done;
-      f = fr_first(ld, sent, FLUSH_ACQUIRE);
-      flushed = f >= 0 && f <= done;
-      seen[sent-done] = 1;
-      $display("fence mark: invalidation in cycle C%0d of the fence completion C, %s", sent - done,
-               flushed ? "flush request by C" : "no flush request by C");
-      if (sent <= done - 3 && !flushed)
-        fail($sformatf("invalidation in cycle %0d, before the fence's check, and no acquire flush request by its completion in cycle %0d",
-                       sent, done));
-      if (sent <= done - 3 && load_version(ld) != v0 + 1) fail("the load after the fence returned the old version");
+      fence_mark_round(d, offset);
+      seen[offset] = 1;
     end
+    while ((!seen.exists(-3) || !seen.exists(-2)) && retries < 48) begin
+      fence_mark_round(retries % 8, offset);
+      seen[offset] = 1;
+      retries++;
+    end
+    $display("fence mark: %0d rounds repeated to reach C-3 and C-2", retries);
     if (!seen.exists(-3) || !seen.exists(-2))
       fail("the sweep never placed the invalidation three cycles or two cycles before the fence completion");
     print_atomic_stats();
