@@ -13,12 +13,6 @@ These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``mak
 
    * - Test
      - State
-   * - ``coalesce_pair``, ``coalesce_toggle``, ``coalesce_forward``, ``rand_coalesce_spec`` (seeds 1 and 2), ``rand_coalesce_dense_spec`` (seeds 1 and 2)
-     - fail in both simulators. The testbench's drain model was written before the merge rules of the store buffer were specified and merges where the specification does not (for example into one of the four entries at the head). ``coalesce_forward`` also ends with a load that gets no result within 200 cycles, not yet traced to the testbench or the RTL
-   * - ``model_fence_mark``
-     - fails in the team simulator only, because its sweep never places the invalidation two or three cycles before the fence completion, so the cases it exists for are not reached
-   * - ``rand_atomic_local_spec`` (seed 2)
-     - fails in the team simulator only. A load that hits the L1D is not written back four cycles after its address, not yet traced to the testbench's expectation or the RTL
 
 Checks not run yet
 ------------------
