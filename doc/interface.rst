@@ -702,7 +702,7 @@ The table takes one entry write a cycle, so the writes of a training pass throug
 Clear
 ~~~~~
 
-Every valid bit of the table is cleared at the end of the first cycle in which the number of cycles since reset, or since the previous clear, reaches MDP_CLEAR. The first cycle after reset counts as one, so with the reset value the clears come at the end of cycles 0x10_0000, 0x20_0000 and so on. MDP_CLEAR at 0 turns the clear off. A write that the buffer puts into the table in the cycle of the clear or later survives the clear, and one that went into the table earlier does not. A lookup in the cycle of a clear sees the table before it.
+Every valid bit of the table is cleared at the end of the first cycle in which the number of cycles since reset, or since the previous clear, reaches MDP_CLEAR. The first cycle after reset counts as one, so with the reset value the clears come at the end of cycles 0x10_0000, 0x20_0000 and so on. A write of MDP_CLEAR with a value that the running count has already reached makes the clear come at the end of the cycle after the write. MDP_CLEAR at 0 turns the clear off. A write that the buffer puts into the table in the cycle of the clear or later survives the clear, and one that went into the table earlier does not. A lookup in the cycle of a clear sees the table before it.
 
 With ``MDP_EN`` at 0 no load is predicted, PRED_WAIT stays 0, and CTRL.MDP_DISABLE and MDP_CLEAR are kept but have no effect.
 
