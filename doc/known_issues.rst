@@ -6,13 +6,24 @@ Each line is a feature of the specification that is not built yet, a check that 
 Failing tests
 -------------
 
-These tests are marked ``known`` in ``dv/tests/tests.txt``, so they run in ``make test`` without failing it.
+No test of ``dv/tests/tests.txt`` is marked ``known``. Failing tests are marked so there, run in ``make test`` without failing it, and are listed here with their reason.
+
+Weaknesses of the tests
+-----------------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
+   * - Weakness
      - State
+   * - a predictor lookup that misses the training of the previous cycle
+     - caught by the bound predictor checker (``a_lookup_sees_training``), not by a port-level test. ``mdp_redispatch`` also passes on a design with that fault, because the testbench's ROB rarely dispatches the flushed pair again in the cycle after the request
+   * - coalescing rounds in which an older entry of the merge target drains in the commit cycle
+     - reached only by the random coalescing tests, not by a directed round
+   * - the coalescing barrier of an LR, SC or AMO
+     - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
+   * - ``reset_traffic`` on other seeds
+     - on some seeds the load pipe checker compares a response with a request accepted before a reset in mid-traffic, whose response the reset L1D model never sends, so the run ends with an error. The listed seed passes
 
 Checks not run yet
 ------------------
@@ -22,10 +33,10 @@ Checks not run yet
 
    * - Check
      - State
-   * - predicted waits, training and the clear of the predictor at the ports
-     - no top-level test yet. In every test the bound checker of ``chl_mdp`` compares each lookup with a reference copy of the table, and the replay checker checks the training outputs at every store-load request
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
+   * - the protocol models (``make model``)
+     - run outside CI, as the models' own target
 
 Targets
 -------
@@ -35,7 +46,5 @@ Targets
 
    * - Target
      - State
-   * - below one violation per 1,000 iterations of an aliasing loop with the predictor
-     - not measured, because the predictor is not trained yet
    * - 400 MHz at the ASAP7 slow corner
      - not measured after layout. ``make synth`` at full size meets the clock in static timing with 19 ps to spare after a 50 ps setup margin, and its estimate of the layout with 27 ps. No layout has been run

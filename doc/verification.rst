@@ -454,18 +454,7 @@ The testbench takes these readings where the specification leaves room.
 - A predicted load whose store address is transferred in cycle A is picked in A+1 or A+2, so it writes back in A+6 or A+7.
 - A store-load request that an older one replaces still counts as a violation of the load it named.
 
-Known issues among the tests
-----------------------------
-
-Tests that fail because the design does not meet the specification yet are listed in :doc:`known_issues`. The table below holds the others.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``reset_traffic``
-     - passes its own checks, but on some seeds the load pipe checker's response-timing assertion compares with a request accepted before a reset in the middle of traffic, whose response the reset L1D does not send, so the run ends with an error
+Tests that fail, and weaknesses of the tests, are listed in :doc:`known_issues`.
 
 Not built yet
 -------------

@@ -34,13 +34,15 @@ Working and tested at the top level:
 - single-cycle search of the store queue and the store buffer with youngest-older select, and forwarding when one store covers every byte of a load;
 - speculative loads past older unknown store addresses (CTRL.CONSERVATIVE = 0, the reset value) or conservative waiting (1);
 - the store address pipe with the reverse search of the load queue and a held flush request for the oldest violating load;
-- marking of performed loads by invalidations and evictions, and the same-address load-load check;
-- level-based waits for store data, commit, drain, older addresses, fills and missing MSHRs, and oldest-first reissue of two loads a cycle;
+- marking of performed loads by invalidations and evictions, the same-address load-load check, and the acquire check of fences, LR and aq atomics;
+- level-based waits for store data, commit, drain, older addresses, fills, missing MSHRs and predicted stores, and oldest-first reissue of two loads a cycle;
+- the store-set predictor (`MDP_EN`), with its table behind the RAM wrapper, training on every store-load violation, the periodic clear and CTRL.MDP_DISABLE;
+- LR, SC, AMOs, FENCE and FENCE.TSO at the queue heads through the L1D atomic port, with their results on the completion port;
 - line-crossing and page-crossing loads and stores, with the second page number from address generation;
-- commit of two loads and two stores a cycle into the store buffer and in-order drain through two L1D store lanes;
+- commit of two loads and two stores a cycle into the store buffer, coalescing of stores to one doubleword (`SB_COALESCE`, CTRL.COALESCE_DISABLE), and in-order drain through two L1D store lanes;
 - the register block and its C header `sw/chl_lsq_regs.h`.
 
-LR, SC, AMOs and fences are executed at the queue heads by `chl_atomic`, which is tested alone in its own testbench but not yet at the top level. The acquire check, the predictor and coalescing are specified but not built yet. [The known issues](doc/known_issues.rst) list them with the checks that do not run yet.
+Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and the reduced size) is linted and runs tests. [The known issues](doc/known_issues.rst) list the checks that do not run yet and the targets that are not measured.
 
 ## Documents
 
