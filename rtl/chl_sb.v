@@ -277,23 +277,56 @@ module chl_sb (
     sq_head1_end2
   };
 
+  // window entries at this cycle's head
+  // The SQ registers its window before the head moves by the previous cycle's commit, so the
+  // four entries from the current head start at that commit count.
+  localparam RAW_W = KIND_W + 2 * LINE_W + 3 * LINE_OFF_W + 1 + DATA_W;
+  localparam integer IMAGES = 4;
+
+  reg [CNT2_W-1:0] window_base;
+  wire [SQ_WINDOW*RAW_W-1:0] window_raw;
+
+  genvar s;
+  generate
+    for (s = 0; s < SQ_WINDOW; s = s + 1) begin : g_slot
+      assign window_raw[s*RAW_W+:RAW_W] = {
+        sq_window_kind[s*KIND_W+:KIND_W],
+        sq_window_line[s*LINE_W+:LINE_W],
+        sq_window_start[s*LINE_OFF_W+:LINE_OFF_W],
+        sq_window_end[s*LINE_OFF_W+:LINE_OFF_W],
+        sq_window_split[s],
+        sq_window_data[s*DATA_W+:DATA_W],
+        sq_window_line2[s*LINE_W+:LINE_W],
+        sq_window_end2[s*LINE_OFF_W+:LINE_OFF_W]
+      };
+    end
+  endgenerate
+
   // doubleword images of the head window
-  wire [SQ_WINDOW-1:0] window_cross;
-  wire [SQ_WINDOW*ENTRY_W-1:0] window_first;
-  wire [SQ_WINDOW*ENTRY_W-1:0] window_second;
+  wire [IMAGES*KIND_W-1:0] window_kind;
+  wire [IMAGES-1:0] window_cross;
+  wire [IMAGES*ENTRY_W-1:0] window_first;
+  wire [IMAGES*ENTRY_W-1:0] window_second;
 
   genvar w;
   generate
-    for (w = 0; w < SQ_WINDOW; w = w + 1) begin : g_window
-      wire [LINE_W-1:0] line = sq_window_line[w*LINE_W+:LINE_W];
-      wire [LINE_OFF_W-1:0] start = sq_window_start[w*LINE_OFF_W+:LINE_OFF_W];
-      wire split = sq_window_split[w];
-      wire [DATA_W-1:0] data = sq_window_data[w*DATA_W+:DATA_W];
+    for (w = 0; w < IMAGES; w = w + 1) begin : g_window
+      wire [RAW_W-1:0] raw = window_base[1] ? window_raw[(w+2)*RAW_W+:RAW_W] :
+          window_base[0] ? window_raw[(w+1)*RAW_W+:RAW_W] : window_raw[w*RAW_W+:RAW_W];
+      wire [KIND_W-1:0] kind;
+      wire [LINE_W-1:0] line;
+      wire [LINE_OFF_W-1:0] start;
+      wire [LINE_OFF_W-1:0] line_end;
+      wire split;
+      wire [DATA_W-1:0] data;
+      wire [LINE_W-1:0] line2;
+      wire [LINE_OFF_W-1:0] end2;
+
+      assign {kind, line, start, line_end, split, data, line2, end2} = raw;
 
       // the last byte of a split store is in line2, and its doubleword follows the line's last one
-      wire [LINE_W-1:0] last_line = split ? sq_window_line2[w*LINE_W+:LINE_W] : line;
-      wire [LINE_OFF_W-1:0] last = split ? sq_window_end2[w*LINE_OFF_W+:LINE_OFF_W] :
-          sq_window_end[w*LINE_OFF_W+:LINE_OFF_W];
+      wire [LINE_W-1:0] last_line = split ? line2 : line;
+      wire [LINE_OFF_W-1:0] last = split ? end2 : line_end;
 
       wire [DW_IN_LINE_W-1:0] first_dw = start[LINE_OFF_W-1:DW_OFF_W];
       wire [DW_IN_LINE_W-1:0] last_dw = last[LINE_OFF_W-1:DW_OFF_W];
@@ -305,6 +338,7 @@ module chl_sb (
       wire [DW_BYTES-1:0] from = bytes_from(offset);
       wire [DW_BYTES-1:0] through = bytes_through(last[DW_OFF_W-1:0]);
 
+      assign window_kind[w*KIND_W+:KIND_W] = kind;
       assign window_cross[w] = crosses;
       assign window_first[w*ENTRY_W+:ENTRY_W] = {
         line, first_dw, data << {offset, 3'b000}, from & (crosses ? {DW_BYTES{1'b1}} : through)
@@ -317,18 +351,20 @@ module chl_sb (
 
   // staging
   // The images of the next cycle's head entries are taken from the window, past the ops that commit
-  // in this cycle. A store has its address and data a cycle before it can commit, so the image is
-  // complete when it is used.
+  // in this cycle. A store commits no earlier than two cycles after its data transfer and three
+  // after its address transfer, so the window registered in the previous cycle holds both.
   wire [CNT2_W-1:0] next0_slot = sb_cm_fire ? cm_sq_cnt : {CNT2_W{1'b0}};
   wire [CNT2_W-1:0] next1_slot = next0_slot + 2'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head0_kind <= {KIND_W{1'b0}};
-      head1_kind <= {KIND_W{1'b0}};
+      window_base <= {CNT2_W{1'b0}};
+      head0_kind  <= {KIND_W{1'b0}};
+      head1_kind  <= {KIND_W{1'b0}};
     end else begin
-      head0_kind <= sq_window_kind[next0_slot*KIND_W+:KIND_W];
-      head1_kind <= sq_window_kind[next1_slot*KIND_W+:KIND_W];
+      window_base <= next0_slot;
+      head0_kind  <= window_kind[next0_slot*KIND_W+:KIND_W];
+      head1_kind  <= window_kind[next1_slot*KIND_W+:KIND_W];
     end
   end
 

@@ -249,7 +249,7 @@ module chl_sq (
   input at_cpl_exc;
   input [CAUSE_W-1:0] at_cpl_cause;
   input [DATA_W-1:0] at_cpl_data;
-  // four entries from the head, for commit staging
+  // six entries from the head, registered for commit staging
   output [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
   output [SQ_WINDOW*LINE_W-1:0] sq_window_line;
   output [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
@@ -610,6 +610,9 @@ module chl_sq (
   assign sq_head1_end2 = sq_end2[head1_idx*LINE_OFF_W+:LINE_OFF_W];
 
   // head window
+  // The window is registered a cycle ahead of the staging in the store buffer, so it holds the
+  // six entries that can be at the head after up to two commits. Store data transferred in this
+  // cycle is taken from the port, because its store can commit two cycles later.
   localparam integer WINDOW_ENTRIES = SQ_ENTRIES;
   localparam [SQ_IDX_W:0] WINDOW_WRAP = WINDOW_ENTRIES[SQ_IDX_W:0];
 
@@ -624,22 +627,57 @@ module chl_sq (
     end
   endfunction
 
+  wire [SQ_WINDOW*SQ_IDX_W-1:0] window_idx;
+  wire [SQ_WINDOW-1:0] window_data_write;
+
   genvar window;
   generate
     for (window = 0; window < SQ_WINDOW; window = window + 1) begin : g_window
       localparam [SQ_IDX_W:0] STEP = window;
       wire [SQ_IDX_W-1:0] idx = window_index(head0_idx, STEP);
 
-      assign sq_window_kind[window*KIND_W+:KIND_W] = sq_op[idx*OP_W+OP_KIND_LSB+:KIND_W];
-      assign sq_window_line[window*LINE_W+:LINE_W] = sq_line[idx*LINE_W+:LINE_W];
-      assign sq_window_start[window*LINE_OFF_W+:LINE_OFF_W] = sq_start[idx*LINE_OFF_W+:LINE_OFF_W];
-      assign sq_window_end[window*LINE_OFF_W+:LINE_OFF_W] = sq_end[idx*LINE_OFF_W+:LINE_OFF_W];
-      assign sq_window_split[window] = sq_split[idx];
-      assign sq_window_data[window*DATA_W+:DATA_W] = sq_data[idx*DATA_W+:DATA_W];
-      assign sq_window_line2[window*LINE_W+:LINE_W] = sq_line2[idx*LINE_W+:LINE_W];
-      assign sq_window_end2[window*LINE_OFF_W+:LINE_OFF_W] = sq_end2[idx*LINE_OFF_W+:LINE_OFF_W];
+      assign window_idx[window*SQ_IDX_W+:SQ_IDX_W] = idx;
+      assign window_data_write[window] = sq_sd_fire & (sd_idx == idx);
     end
   endgenerate
+
+  reg [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
+  reg [SQ_WINDOW*LINE_W-1:0] sq_window_line;
+  reg [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
+  reg [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end;
+  reg [SQ_WINDOW-1:0] sq_window_split;
+  reg [SQ_WINDOW*DATA_W-1:0] sq_window_data;
+  reg [SQ_WINDOW*LINE_W-1:0] sq_window_line2;
+  reg [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end2;
+
+  integer slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_window_kind <= {SQ_WINDOW * KIND_W{1'b0}};
+    end else begin
+      for (slot = 0; slot < SQ_WINDOW; slot = slot + 1) begin
+        sq_window_kind[slot*KIND_W+:KIND_W] <=
+            sq_op[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*OP_W+OP_KIND_LSB+:KIND_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SQ_WINDOW; slot = slot + 1) begin
+      sq_window_line[slot*LINE_W+:LINE_W] <= sq_line[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*LINE_W+:LINE_W];
+      sq_window_start[slot*LINE_OFF_W+:LINE_OFF_W] <=
+          sq_start[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*LINE_OFF_W+:LINE_OFF_W];
+      sq_window_end[slot*LINE_OFF_W+:LINE_OFF_W] <=
+          sq_end[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*LINE_OFF_W+:LINE_OFF_W];
+      sq_window_split[slot] <= sq_split[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]];
+      sq_window_data[slot*DATA_W+:DATA_W] <= window_data_write[slot] ? sd_data :
+          sq_data[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*DATA_W+:DATA_W];
+      sq_window_line2[slot*LINE_W+:LINE_W] <=
+          sq_line2[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*LINE_W+:LINE_W];
+      sq_window_end2[slot*LINE_OFF_W+:LINE_OFF_W] <=
+          sq_end2[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*LINE_OFF_W+:LINE_OFF_W];
+    end
+  end
 
   // completion outputs
   wire cpl_first_killed = |(cpl_first_oh & sq_kill);

@@ -69,7 +69,9 @@ module chl_sb_chk (
     head0_second,
     head1_cross,
     head1_first,
-    head1_second
+    head1_second,
+    staged0_kind,
+    staged1_kind
 );
 
   parameter LQ_ENTRIES = 96;
@@ -159,6 +161,8 @@ module chl_sb_chk (
   input head1_cross;
   input [ENTRY_W-1:0] head1_first;
   input [ENTRY_W-1:0] head1_second;
+  input [KIND_W-1:0] staged0_kind;
+  input [KIND_W-1:0] staged1_kind;
 
   function automatic logic [DATA_W-1:0] byte_enables(input logic [DW_BYTES-1:0] mask);
     for (int b = 0; b < DW_BYTES; b++) byte_enables[8*b+:8] = {8{mask[b]}};
@@ -473,6 +477,16 @@ module chl_sb_chk (
     (!store1_upper || masked(head1_second) == masked(part_image[3])))
   else $error("chl_sb: staged image of head 1 differs from the SQ head entry");
 
+  a_head0_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_cm_fire && cm_sq_cnt >= 2'd1 |->
+    staged0_kind == head0_kind)
+  else $error("chl_sb: staged kind of head 0 differs from the SQ head entry");
+
+  a_head1_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_cm_fire && cm_sq_cnt == 2'd2 |->
+    staged1_kind == head1_kind)
+  else $error("chl_sb: staged kind of head 1 differs from the SQ head entry");
+
   a_ev_stores :
   assert property (@(posedge clk) disable iff (!rst_n) sb_ev_stores == 2'(store0) + 2'(store1))
   else $error("chl_sb: sb_ev_stores differs from the stores retired");
@@ -668,5 +682,7 @@ bind chl_sb chl_sb_chk #(
     .head0_second(head0_second),
     .head1_cross(head1_cross),
     .head1_first(head1_first),
-    .head1_second(head1_second)
+    .head1_second(head1_second),
+    .staged0_kind(head0_kind),
+    .staged1_kind(head1_kind)
 );

@@ -16,8 +16,8 @@ localparam CAUSE_W = 5;
 localparam MSHR_TAG_W = 4;
 localparam CNT2_W = 2;
 
-// SQ entries from the head staged for commit
-localparam SQ_WINDOW = 4;
+// SQ entries from the head registered for commit staging
+localparam SQ_WINDOW = 6;
 
 // sizes derived from the build parameters
 localparam LQ_IDX_W = $clog2(LQ_ENTRIES);
