@@ -19,7 +19,7 @@ Units
      - allocates up to two LQ and two SQ entries a cycle, builds each load's snapshot mask, advances the heads on commit and rolls the tails back on a flush
    * - Store queue
      - ``chl_sq``
-     - 64 entries of op, ROB position, line address, byte range, address-ready, data, data-ready, exception
+     - 64 entries of op, ROB position, line address, byte range, address-ready, data, data-ready, exception, a copy of the six entries from the head
      - store address and data ports, the search by both load pipes, the youngest-older select, the completion port, the head op for the atomic unit
    * - Load pipe
      - ``chl_ldpipe`` (two)
@@ -190,7 +190,9 @@ Commit and store buffer
 
 The ROB commits up to two loads and two SQ ops a cycle. ``cm_ready`` is a register, high while at least four buffer entries are free. A retired store becomes one image for each doubleword it touches, which holds the doubleword address, the data shifted into doubleword position and a byte mask. Each buffer entry holds one image and an open bit.
 
-The images are built a cycle ahead of the commit. The SQ exports the four entries from its head, and the buffer builds the images of all four in every cycle. At the end of the cycle it registers the images of the two entries that will be at the head in the next cycle, chosen by the number of SQ ops that commit in this cycle. A store has its address and data at least a cycle before its commit, so the registered images are complete, and the SQ read and the shift stay out of the commit cycle. The commit cycle holds the merge compare, the allocation and the entry write.
+The images are built a cycle ahead of the commit, from a copy of the SQ head that is registered one more cycle earlier. In every cycle the SQ registers the six entries from its head, which hold the four entries from the head of the next cycle whether zero, one or two SQ ops commit. Store data transferred in the same cycle is registered from the data port instead of the entry. The buffer registers the commit count of each cycle, and in the next cycle it uses that count to pick the four window entries from the new head. It builds the images of all four and, at the end of the cycle, registers the images of the two entries that will be at the head in the next cycle, chosen by the number of SQ ops that commit in this cycle. The decode of the head pointer and the 64-entry read therefore end in the window registers, and the image stage starts from registers.
+
+A store commits no earlier than two cycles after its data transfer and three cycles after its address transfer. The copy used for a commit in cycle N is registered at the end of cycle N-2, so it holds the address from the entry and the data from the entry or the port. An op allocated in cycle N-2 or later cannot commit in cycle N either, so a stale copy is never used. The commit cycle holds the merge compare, the allocation and the entry write.
 
 Doublewords that do not merge are written into consecutive entries from the tail, in commit order. A commit writes only free entries and merges only into valid ones, so the valid bit of an entry selects between the two sources ahead of the late write and merge decisions.
 
@@ -267,8 +269,8 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - ``fl_rob``, LQ tail register
      - +311 ps
    * - commit into the store buffer
-     - SQ head pointer, store buffer data register
-     - +44 ps
+     - ``cm_sq_cnt``, store buffer mask register
+     - +79 ps
    * - allocation into the LQ link bit
      - ``dp_ld0_rob``, link bit of an LQ entry
      - +19 ps

@@ -30,6 +30,8 @@ Checks not run yet
      - State
    * - predicted waits, training and the clear of the predictor at the ports
      - no top-level test yet. In every test the bound checker of ``chl_mdp`` compares each lookup with a reference copy of the table, and the replay checker checks the training outputs at every store-load request
+   * - store data taken from the data port into the SQ head window
+     - not reached by any test. It serves a store that commits two cycles after its data transfer, and the testbench's ROB commits no earlier than the cycle after a completion, so no earlier than three cycles after the data. With the port path removed from a copy of the RTL, ``rand_mixed_spec`` (seed 1), ``throughput``, ``fwd_store_buffer`` and ``rand_atomic_spec`` (seed 1) still pass in the team simulator
    * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
 
@@ -44,4 +46,4 @@ Targets
    * - below one violation per 1,000 iterations of an aliasing loop with the predictor
      - not measured, because the predictor is not trained yet
    * - 400 MHz at the ASAP7 slow corner
-     - not measured after layout. ``make synth`` at full size meets the clock in static timing with 19 ps to spare after a 50 ps setup margin, and its estimate of the layout with 27 ps. No layout has been run
+     - not measured after layout. ``make synth`` at full size misses the clock in static timing by 42 ps after a 50 ps setup margin, on 23 link bits of LQ entries reached from ``dp_ld0_rob`` through the allocation of the snapshot mask, and its estimate of the layout meets it with 13 ps to spare. No layout has been run
