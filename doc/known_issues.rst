@@ -22,6 +22,8 @@ Weaknesses of the tests
      - reached only by the random coalescing tests, not by a directed round
    * - the coalescing barrier of an LR, SC or AMO
      - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
+   * - store data taken from the data port into the SQ head window
+     - not reached by any test. It serves a store that commits two cycles after its data transfer, and the testbench's ROB commits no earlier than the cycle after a completion, so no earlier than three cycles after the data. With the port path removed from a copy of the RTL, ``rand_mixed_spec`` (seed 1), ``throughput``, ``fwd_store_buffer`` and ``rand_atomic_spec`` (seed 1) still pass in the team simulator
    * - ``reset_traffic`` on other seeds
      - on some seeds the load pipe checker compares a response with a request accepted before a reset in mid-traffic, whose response the reset L1D model never sends, so the run ends with an error. The listed seed passes
 
@@ -47,4 +49,4 @@ Targets
    * - Target
      - State
    * - 400 MHz at the ASAP7 slow corner
-     - not measured after layout. ``make synth`` at full size meets the clock in static timing with 19 ps to spare after a 50 ps setup margin, and its estimate of the layout with 27 ps. No layout has been run
+     - missed in the latest ``make synth`` at full size by 42 ps in static timing after a 50 ps setup margin, on 23 link bits of LQ entries reached from ``dp_ld0_rob`` through the allocation of the snapshot mask, while its estimate of the layout meets the clock with 13 ps to spare. The same logic met the clock with 19 ps and 20 ps to spare in two earlier runs, because results move by up to about 190 ps between runs on paths that a change does not touch. The paths restructured in the RTL (the L1D response into the flush request, the commit into the store buffer, the store data wake-up into the LQ state) pass in every run. No layout has been run
