@@ -456,10 +456,10 @@ The testbench takes these readings where the specification leaves room.
 
 Tests that fail, and weaknesses of the tests, are listed in :doc:`known_issues`.
 
-Not built yet
+Planned tests
 -------------
 
-These tests belong to parts that are not built and stand here as the plan for them.
+These tests are planned and not written yet.
 
 .. list-table::
    :header-rows: 1
