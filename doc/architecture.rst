@@ -257,24 +257,32 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - Slack
    * - S1 search and select
      - S1 byte range register of a load pipe, S2 one-hot select register
-     - +699 ps
+     - +329 ps
    * - reissue pick
      - LQ wait argument, S0 valid register of a reissue
-     - +516 ps
+     - +552 ps
    * - wake-up into the LQ state
-     - ``sd_valid``, LQ entry state
-     - +325 ps
+     - ``sd_idx``, LQ entry state
+     - +397 ps
+   * - fill and flush into the LQ state
+     - ``l1fill_tag``, LQ entry state
+     - +372 ps
    * - violation pick
      - S3 register of a load pipe, flush request register
-     - +423 ps
+     - +265 ps
    * - tail rollback
-     - ``fl_rob``, LQ tail register
-     - +311 ps
+     - ``fl_rob``, SQ tail register
+     - +319 ps
    * - commit into the store buffer
-     - ``cm_sq_cnt``, store buffer mask register
-     - +79 ps
-   * - allocation into the LQ link bit
+     - ``cm_sq_cnt``, store buffer data register
+     - +64 ps
+   * - predictor
+     - training write buffer, set of an LQ entry
+     - +528 ps
+   * - allocation into the LQ link bit (worst of the design)
      - ``dp_ld0_rob``, link bit of an LQ entry
-     - +19 ps
+     - +43 ps
+
+The design has 398,315 cells, 47,611 of them flops, and no latch. The synthesis estimate of the layout meets the clock with 1 ps to spare.
 
 The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. Paths that a change of the RTL does not touch can move by up to about 190 ps from one run to the next, so a slack below that is not settled until layout.

@@ -49,4 +49,4 @@ Targets
    * - Target
      - State
    * - 400 MHz at the ASAP7 slow corner
-     - missed in the latest ``make synth`` at full size by 42 ps in static timing after a 50 ps setup margin, on 23 link bits of LQ entries reached from ``dp_ld0_rob`` through the allocation of the snapshot mask, while its estimate of the layout meets the clock with 13 ps to spare. The same logic met the clock with 19 ps and 20 ps to spare in two earlier runs, because results move by up to about 190 ps between runs on paths that a change does not touch. The paths restructured in the RTL (the L1D response into the flush request, the commit into the store buffer, the store data wake-up into the LQ state) pass in every run. No layout has been run
+     - not measured after layout. ``make synth`` at full size meets the clock in static timing with 43 ps to spare after a 50 ps setup margin, and its estimate of the layout with 1 ps. Results move by up to about 190 ps between runs on paths that a change does not touch, and the worst path (``dp_ld0_rob`` into the link bits of the LQ entries) was at -42 ps in one earlier run of the same logic, so the margin is not settled until layout. No layout has been run

@@ -79,7 +79,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,125 and 1,095 in the two simulators (a replaced request counts for both loads) | `make test`, `mdp_loop` |
-| clock, full size, ASAP7 slow corner | 400 MHz | met in static timing with 19 ps to spare (after a 50 ps setup margin) and with 27 ps in the synthesis estimate of the layout, not measured after layout | `make synth` |
+| clock, full size, ASAP7 slow corner | 400 MHz | met in static timing with 43 ps to spare (after a 50 ps setup margin) and with 1 ps in the synthesis estimate of the layout, not measured after layout | `make synth` |
 
 ## Tools
 
