@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each line is a feature of the specification that is not built yet, a check that is not run yet, or a target that is missed or not measured, with its reason.
+Each line is a failing test, a weakness of the tests, a check that is not run yet, or a target that is missed or not measured, with its reason.
 
 Failing tests
 -------------

@@ -53,7 +53,7 @@ Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and th
 | [doc/verification.rst](doc/verification.rst) | testbench, reference model, test plan |
 | [doc/design_review.rst](doc/design_review.rst) | review cases and the tests that cover them |
 | [doc/protocol_model.rst](doc/protocol_model.rst) | model checking of the ordering and replay protocol |
-| [doc/known_issues.rst](doc/known_issues.rst) | features not built, failing tests, missed targets |
+| [doc/known_issues.rst](doc/known_issues.rst) | failing tests, weaknesses of the tests, checks not run, targets not met or not measured |
 | [tools/README.rst](tools/README.rst) | the tools behind each make target |
 
 ## Building and testing
