@@ -17,13 +17,16 @@ Choibalsan-LSQ is the load-store queue and memory-disambiguation unit of a 64-bi
    | 96 loads | |  CAM, youngest-older select      <---------+--+ A0     |
    +---+------+ +--------------+-------------------+            +--------+
        | waits                 | head entries
-   +---v-------+         +-----v---------------+       +----------+
-   | chl_replay|         | chl_sb              |       | chl_regs |
-   | wake-up,  |         | commit, 16-entry    |       | control, |
-   | reissue   |         | buffer, two lanes   |       | counters |
-   +-----------+         +-----+---------------+       +----------+
-                               |
-            L1D: l1ld0_ l1ld1_ l1fill_ l1st0_ l1st1_ l1at_     coherence: coh_
+   +---v-------+         +-----v---------------+  +------------+  +----------+
+   | chl_replay|         | chl_sb              |  | chl_atomic |  | chl_regs |
+   | wake-up,  |         | commit, 16-entry    |  | LR, SC,    |  | control, |
+   | reissue   |         | buffer, coalescing, |  | AMOs and   |  | counters |
+   +-----------+         | two lanes           |  | fences     |  +----------+
+   +-----------+         +-----+---------------+  +-----+------+
+   | chl_mdp   |               |                        |
+   | store sets|               |                        |
+   +-----------+               |                        |
+            L1D: l1ld0_ l1ld1_ l1fill_ l1st0_ l1st1_      l1at_     coherence: coh_
 ```
 
 ## Features
