@@ -337,16 +337,7 @@ module chl_lsq (
   wire [ROB_POS_W-1:0] sq_head0_rob;
   wire [LINE_W-1:0] sq_head0_line;
   wire [LINE_OFF_W-1:0] sq_head0_start;
-  wire [LINE_OFF_W-1:0] sq_head0_end;
-  wire sq_head0_split;
   wire [DATA_W-1:0] sq_head0_data;
-  wire [OP_W-1:0] sq_head1_op;
-  wire [ROB_POS_W-1:0] sq_head1_rob;
-  wire [LINE_W-1:0] sq_head1_line;
-  wire [LINE_OFF_W-1:0] sq_head1_start;
-  wire [LINE_OFF_W-1:0] sq_head1_end;
-  wire sq_head1_split;
-  wire [DATA_W-1:0] sq_head1_data;
 
   // load pipe 0
   wire [LQ_IDX_W-1:0] lp0_s0_idx;
@@ -480,10 +471,6 @@ module chl_lsq (
   wire sq_a1_split;
   wire [LINE_W-1:0] sq_a1_line2;
   wire [LINE_OFF_W-1:0] sq_a1_end2;
-  wire [LINE_W-1:0] sq_head0_line2;
-  wire [LINE_OFF_W-1:0] sq_head0_end2;
-  wire [LINE_W-1:0] sq_head1_line2;
-  wire [LINE_OFF_W-1:0] sq_head1_end2;
   wire [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
   wire [SQ_WINDOW*LINE_W-1:0] sq_window_line;
   wire [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
@@ -695,20 +682,7 @@ module chl_lsq (
       .sq_head0_rob        (sq_head0_rob),
       .sq_head0_line       (sq_head0_line),
       .sq_head0_start      (sq_head0_start),
-      .sq_head0_end        (sq_head0_end),
-      .sq_head0_split      (sq_head0_split),
       .sq_head0_data       (sq_head0_data),
-      .sq_head0_line2      (sq_head0_line2),
-      .sq_head0_end2       (sq_head0_end2),
-      .sq_head1_op         (sq_head1_op),
-      .sq_head1_rob        (sq_head1_rob),
-      .sq_head1_line       (sq_head1_line),
-      .sq_head1_start      (sq_head1_start),
-      .sq_head1_end        (sq_head1_end),
-      .sq_head1_split      (sq_head1_split),
-      .sq_head1_data       (sq_head1_data),
-      .sq_head1_line2      (sq_head1_line2),
-      .sq_head1_end2       (sq_head1_end2),
       .cpl0_valid          (cpl0_valid),
       .cpl0_rob            (cpl0_rob),
       .cpl0_exc            (cpl0_exc),
@@ -1121,24 +1095,6 @@ module chl_lsq (
       .cm_ld_cnt           (cm_ld_cnt),
       .cm_sq_cnt           (cm_sq_cnt),
       .sb_cm_fire          (sb_cm_fire),
-      .sq_head0_op         (sq_head0_op),
-      .sq_head0_rob        (sq_head0_rob),
-      .sq_head0_line       (sq_head0_line),
-      .sq_head0_start      (sq_head0_start),
-      .sq_head0_end        (sq_head0_end),
-      .sq_head0_split      (sq_head0_split),
-      .sq_head0_data       (sq_head0_data),
-      .sq_head0_line2      (sq_head0_line2),
-      .sq_head0_end2       (sq_head0_end2),
-      .sq_head1_op         (sq_head1_op),
-      .sq_head1_rob        (sq_head1_rob),
-      .sq_head1_line       (sq_head1_line),
-      .sq_head1_start      (sq_head1_start),
-      .sq_head1_end        (sq_head1_end),
-      .sq_head1_split      (sq_head1_split),
-      .sq_head1_data       (sq_head1_data),
-      .sq_head1_line2      (sq_head1_line2),
-      .sq_head1_end2       (sq_head1_end2),
       .l1st0_valid         (l1st0_valid),
       .l1st0_ready         (l1st0_ready),
       .l1st0_addr          (l1st0_addr),

@@ -6,24 +6,6 @@ module chl_sb (
     cm_ld_cnt,
     cm_sq_cnt,
     sb_cm_fire,
-    sq_head0_op,
-    sq_head0_rob,
-    sq_head0_line,
-    sq_head0_start,
-    sq_head0_end,
-    sq_head0_split,
-    sq_head0_data,
-    sq_head0_line2,
-    sq_head0_end2,
-    sq_head1_op,
-    sq_head1_rob,
-    sq_head1_line,
-    sq_head1_start,
-    sq_head1_end,
-    sq_head1_split,
-    sq_head1_data,
-    sq_head1_line2,
-    sq_head1_end2,
     l1st0_valid,
     l1st0_ready,
     l1st0_addr,
@@ -84,28 +66,6 @@ module chl_sb (
   input [CNT2_W-1:0] cm_ld_cnt;
   input [CNT2_W-1:0] cm_sq_cnt;
   output sb_cm_fire;
-
-  // head entry 0
-  input [OP_W-1:0] sq_head0_op;
-  input [ROB_POS_W-1:0] sq_head0_rob;
-  input [LINE_W-1:0] sq_head0_line;
-  input [LINE_OFF_W-1:0] sq_head0_start;
-  input [LINE_OFF_W-1:0] sq_head0_end;
-  input sq_head0_split;
-  input [DATA_W-1:0] sq_head0_data;
-  input [LINE_W-1:0] sq_head0_line2;
-  input [LINE_OFF_W-1:0] sq_head0_end2;
-
-  // head entry 1
-  input [OP_W-1:0] sq_head1_op;
-  input [ROB_POS_W-1:0] sq_head1_rob;
-  input [LINE_W-1:0] sq_head1_line;
-  input [LINE_OFF_W-1:0] sq_head1_start;
-  input [LINE_OFF_W-1:0] sq_head1_end;
-  input sq_head1_split;
-  input [DATA_W-1:0] sq_head1_data;
-  input [LINE_W-1:0] sq_head1_line2;
-  input [LINE_OFF_W-1:0] sq_head1_end2;
 
   // store lane 0
   output l1st0_valid;
@@ -254,28 +214,8 @@ module chl_sb (
   assign sb_cm_fire = cm_valid & cm_ready;
   assign sb_empty   = ~|sb_valid;
 
-  // the head entries feed the bound checker only
-  wire sb_unused_inputs = ^{
-    cm_ld_cnt,
-    sq_head0_op,
-    sq_head0_rob,
-    sq_head0_line,
-    sq_head0_start,
-    sq_head0_end,
-    sq_head0_split,
-    sq_head0_data,
-    sq_head0_line2,
-    sq_head0_end2,
-    sq_head1_op,
-    sq_head1_rob,
-    sq_head1_line,
-    sq_head1_start,
-    sq_head1_end,
-    sq_head1_split,
-    sq_head1_data,
-    sq_head1_line2,
-    sq_head1_end2
-  };
+  // only the LQ uses the load count
+  wire sb_unused_inputs = ^cm_ld_cnt;
 
   // window entries at this cycle's head
   // The SQ registers its window before the head moves by the previous cycle's commit, so the

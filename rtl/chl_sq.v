@@ -75,20 +75,7 @@ module chl_sq (
     sq_head0_rob,
     sq_head0_line,
     sq_head0_start,
-    sq_head0_end,
-    sq_head0_split,
     sq_head0_data,
-    sq_head0_line2,
-    sq_head0_end2,
-    sq_head1_op,
-    sq_head1_rob,
-    sq_head1_line,
-    sq_head1_start,
-    sq_head1_end,
-    sq_head1_split,
-    sq_head1_data,
-    sq_head1_line2,
-    sq_head1_end2,
     cpl0_valid,
     cpl0_rob,
     cpl0_exc,
@@ -207,27 +194,12 @@ module chl_sq (
   output [SQ_ENTRIES-1:0] sq_addr_ready;
   output [SQ_ENTRIES-1:0] sq_data_ready;
 
-  // head entry 0
+  // head entry
   output [OP_W-1:0] sq_head0_op;
   output [ROB_POS_W-1:0] sq_head0_rob;
   output [LINE_W-1:0] sq_head0_line;
   output [LINE_OFF_W-1:0] sq_head0_start;
-  output [LINE_OFF_W-1:0] sq_head0_end;
-  output sq_head0_split;
   output [DATA_W-1:0] sq_head0_data;
-  output [LINE_W-1:0] sq_head0_line2;
-  output [LINE_OFF_W-1:0] sq_head0_end2;
-
-  // head entry 1
-  output [OP_W-1:0] sq_head1_op;
-  output [ROB_POS_W-1:0] sq_head1_rob;
-  output [LINE_W-1:0] sq_head1_line;
-  output [LINE_OFF_W-1:0] sq_head1_start;
-  output [LINE_OFF_W-1:0] sq_head1_end;
-  output sq_head1_split;
-  output [DATA_W-1:0] sq_head1_data;
-  output [LINE_W-1:0] sq_head1_line2;
-  output [LINE_OFF_W-1:0] sq_head1_end2;
 
   // completion 0
   output cpl0_valid;
@@ -262,8 +234,6 @@ module chl_sq (
   `include "chl_age.vh"
 
   localparam [SQ_ENTRIES-1:0] ENTRY_ZERO = 1;
-  localparam [SQ_IDX_W-1:0] INDEX_ONE = 1;
-  localparam [SQ_IDX_W-1:0] LAST_INDEX = SQ_ENTRIES[SQ_IDX_W-1:0] - INDEX_ONE;
   localparam [LINE_OFF_W:0] OFFSET_ONE = 1;
   localparam PAGE_LINE_W = PAGE_OFF_W - LINE_OFF_W;
   localparam [PAGE_LINE_W-1:0] PAGE_LINE_ONE = 1;
@@ -448,9 +418,8 @@ module chl_sq (
       .second_idx  (cpl_second_idx)
   );
 
-  // head entries
+  // head entry
   wire [SQ_IDX_W-1:0] head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
-  wire [SQ_IDX_W-1:0] head1_idx = (head0_idx == LAST_INDEX) ? {SQ_IDX_W{1'b0}} : head0_idx + INDEX_ONE;
 
   // atomics and fences at the head
   wire [KIND_W-1:0] head0_kind = sq_op[head0_idx*OP_W+OP_KIND_LSB+:KIND_W];
@@ -588,44 +557,19 @@ module chl_sq (
       .sq_data_ready   (sq_data_ready)
   );
 
-  // head entries for commit
+  // head entry for the atomic unit
   assign sq_head0_op = sq_op[head0_idx*OP_W+:OP_W];
   assign sq_head0_rob = sq_rob[head0_idx*ROB_POS_W+:ROB_POS_W];
   assign sq_head0_line = sq_line[head0_idx*LINE_W+:LINE_W];
   assign sq_head0_start = sq_start[head0_idx*LINE_OFF_W+:LINE_OFF_W];
-  assign sq_head0_end = sq_end[head0_idx*LINE_OFF_W+:LINE_OFF_W];
-  assign sq_head0_split = sq_split[head0_idx];
   assign sq_head0_data = sq_data[head0_idx*DATA_W+:DATA_W];
-  assign sq_head0_line2 = sq_line2[head0_idx*LINE_W+:LINE_W];
-  assign sq_head0_end2 = sq_end2[head0_idx*LINE_OFF_W+:LINE_OFF_W];
-
-  assign sq_head1_op = sq_op[head1_idx*OP_W+:OP_W];
-  assign sq_head1_rob = sq_rob[head1_idx*ROB_POS_W+:ROB_POS_W];
-  assign sq_head1_line = sq_line[head1_idx*LINE_W+:LINE_W];
-  assign sq_head1_start = sq_start[head1_idx*LINE_OFF_W+:LINE_OFF_W];
-  assign sq_head1_end = sq_end[head1_idx*LINE_OFF_W+:LINE_OFF_W];
-  assign sq_head1_split = sq_split[head1_idx];
-  assign sq_head1_data = sq_data[head1_idx*DATA_W+:DATA_W];
-  assign sq_head1_line2 = sq_line2[head1_idx*LINE_W+:LINE_W];
-  assign sq_head1_end2 = sq_end2[head1_idx*LINE_OFF_W+:LINE_OFF_W];
 
   // head window
   // The window is registered a cycle ahead of the staging in the store buffer, so it holds the
   // six entries that can be at the head after up to two commits. Store data transferred in this
   // cycle is taken from the port, because its store can commit two cycles later.
-  localparam integer WINDOW_ENTRIES = SQ_ENTRIES;
-  localparam [SQ_IDX_W:0] WINDOW_WRAP = WINDOW_ENTRIES[SQ_IDX_W:0];
-
-  function [SQ_IDX_W-1:0] window_index;
-    input [SQ_IDX_W-1:0] head;
-    input [SQ_IDX_W:0] step;
-    reg [SQ_IDX_W:0] sum;
-    begin
-      sum = {1'b0, head} + step;
-      if (sum >= WINDOW_WRAP) sum = sum - WINDOW_WRAP;
-      window_index = sum[SQ_IDX_W-1:0];
-    end
-  endfunction
+  localparam [SQ_IDX_W:0] QUEUE_WRAP = SQ_ENTRIES[SQ_IDX_W:0];
+  localparam [SQ_IDX_W-1:0] WRAP_STEP = SQ_ENTRIES[SQ_IDX_W-1:0];
 
   wire [SQ_WINDOW*SQ_IDX_W-1:0] window_idx;
   wire [SQ_WINDOW-1:0] window_data_write;
@@ -634,7 +578,9 @@ module chl_sq (
   generate
     for (window = 0; window < SQ_WINDOW; window = window + 1) begin : g_window
       localparam [SQ_IDX_W:0] STEP = window;
-      wire [SQ_IDX_W-1:0] idx = window_index(head0_idx, STEP);
+      wire [SQ_IDX_W:0] sum = {1'b0, head0_idx} + STEP;
+      wire [SQ_IDX_W-1:0] idx = (sum >= QUEUE_WRAP) ? sum[SQ_IDX_W-1:0] - WRAP_STEP :
+          sum[SQ_IDX_W-1:0];
 
       assign window_idx[window*SQ_IDX_W+:SQ_IDX_W] = idx;
       assign window_data_write[window] = sq_sd_fire & (sd_idx == idx);

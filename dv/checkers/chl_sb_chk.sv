@@ -6,24 +6,6 @@ module chl_sb_chk (
     cm_ld_cnt,
     cm_sq_cnt,
     sb_cm_fire,
-    sq_head0_op,
-    sq_head0_rob,
-    sq_head0_line,
-    sq_head0_start,
-    sq_head0_end,
-    sq_head0_split,
-    sq_head0_data,
-    sq_head0_line2,
-    sq_head0_end2,
-    sq_head1_op,
-    sq_head1_rob,
-    sq_head1_line,
-    sq_head1_start,
-    sq_head1_end,
-    sq_head1_split,
-    sq_head1_data,
-    sq_head1_line2,
-    sq_head1_end2,
     l1st0_valid,
     l1st0_ready,
     l1st0_addr,
@@ -58,6 +40,14 @@ module chl_sb_chk (
     sb_valid,
     sb_empty,
     sb_ev_stores,
+    sq_window_kind,
+    sq_window_line,
+    sq_window_start,
+    sq_window_end,
+    sq_window_split,
+    sq_window_data,
+    sq_window_line2,
+    sq_window_end2,
     sb_head_idx,
     sb_tail_idx,
     sb_count,
@@ -93,24 +83,6 @@ module chl_sb_chk (
   input [CNT2_W-1:0] cm_ld_cnt;
   input [CNT2_W-1:0] cm_sq_cnt;
   input sb_cm_fire;
-  input [OP_W-1:0] sq_head0_op;
-  input [ROB_POS_W-1:0] sq_head0_rob;
-  input [LINE_W-1:0] sq_head0_line;
-  input [LINE_OFF_W-1:0] sq_head0_start;
-  input [LINE_OFF_W-1:0] sq_head0_end;
-  input sq_head0_split;
-  input [DATA_W-1:0] sq_head0_data;
-  input [LINE_W-1:0] sq_head0_line2;
-  input [LINE_OFF_W-1:0] sq_head0_end2;
-  input [OP_W-1:0] sq_head1_op;
-  input [ROB_POS_W-1:0] sq_head1_rob;
-  input [LINE_W-1:0] sq_head1_line;
-  input [LINE_OFF_W-1:0] sq_head1_start;
-  input [LINE_OFF_W-1:0] sq_head1_end;
-  input sq_head1_split;
-  input [DATA_W-1:0] sq_head1_data;
-  input [LINE_W-1:0] sq_head1_line2;
-  input [LINE_OFF_W-1:0] sq_head1_end2;
   input l1st0_valid;
   input l1st0_ready;
   input [DW_W-1:0] l1st0_addr;
@@ -145,6 +117,16 @@ module chl_sb_chk (
   input [SB_ENTRIES-1:0] sb_valid;
   input sb_empty;
   input [CNT2_W-1:0] sb_ev_stores;
+
+  // head window of the SQ
+  input [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
+  input [SQ_WINDOW*LINE_W-1:0] sq_window_line;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end;
+  input [SQ_WINDOW-1:0] sq_window_split;
+  input [SQ_WINDOW*DATA_W-1:0] sq_window_data;
+  input [SQ_WINDOW*LINE_W-1:0] sq_window_line2;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end2;
 
   // buffer state
   input [SB_IDX_W-1:0] sb_head_idx;
@@ -187,24 +169,26 @@ module chl_sb_chk (
     end
   endfunction
 
-  function automatic int size_bytes(input logic [OP_W-1:0] op);
-    return 1 << op[OP_SIZE_LSB+:SIZE_W];
+  // bytes of a store, counted from its range as the window holds no size
+  function automatic int range_bytes(input logic [LINE_OFF_W-1:0] first,
+                                     input logic [LINE_OFF_W-1:0] last, input logic split,
+                                     input logic [LINE_OFF_W-1:0] last2);
+    return (split ? LINE_BYTES + int'(last2) : int'(last)) - int'(first) + 1;
   endfunction
 
   // last byte of a store counted from the start of its line, so bytes past 63 are in line2
-  function automatic int store_end(input logic [LINE_OFF_W-1:0] first, input logic [OP_W-1:0] op);
-    return int'(first) + size_bytes(op) - 1;
+  function automatic int store_end(input logic [LINE_OFF_W-1:0] first, input int bytes);
+    return int'(first) + bytes - 1;
   endfunction
 
-  function automatic logic store_upper(input logic [LINE_OFF_W-1:0] first,
-                                       input logic [OP_W-1:0] op);
-    return store_end(first, op) / DW_BYTES != int'(first) / DW_BYTES;
+  function automatic logic store_upper(input logic [LINE_OFF_W-1:0] first, input int bytes);
+    return store_end(first, bytes) / DW_BYTES != int'(first) / DW_BYTES;
   endfunction
 
   // one doubleword of a store, built byte by byte
   function automatic logic [ENTRY_W-1:0] store_part(
       input logic [LINE_W-1:0] line, input logic [LINE_W-1:0] line2,
-      input logic [LINE_OFF_W-1:0] first, input logic [OP_W-1:0] op, input logic [DATA_W-1:0] data,
+      input logic [LINE_OFF_W-1:0] first, input int bytes, input logic [DATA_W-1:0] data,
       input logic upper);
     int dw;
     int offset;
@@ -213,7 +197,7 @@ module chl_sb_chk (
     dw = int'(first) / DW_BYTES + (upper ? 1 : 0);
     part_data = '0;
     part_mask = '0;
-    for (int i = 0; i < size_bytes(op); i++) begin
+    for (int i = 0; i < bytes; i++) begin
       offset = int'(first) + i;
       if (offset / DW_BYTES == dw) begin
         part_mask[offset%DW_BYTES] = 1'b1;
@@ -248,34 +232,62 @@ module chl_sb_chk (
     end
   endfunction
 
+  // head entries, from the window the SQ registered in the previous cycle, past the ops that
+  // committed in that cycle
+  logic [CNT2_W-1:0] window_slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_slot <= '0;
+    else window_slot <= sb_cm_fire ? cm_sq_cnt : '0;
+  end
+
+  logic [KIND_W-1:0] entry_kind[2];
+  logic [LINE_W-1:0] entry_line[2];
+  logic [LINE_OFF_W-1:0] entry_start[2];
+  logic [LINE_OFF_W-1:0] entry_end[2];
+  logic entry_split[2];
+  logic [DATA_W-1:0] entry_data[2];
+  logic [LINE_W-1:0] entry_line2[2];
+  logic [LINE_OFF_W-1:0] entry_end2[2];
+  int entry_bytes[2];
+
+  always_comb begin
+    int slot;
+    for (int h = 0; h < 2; h++) begin
+      slot = int'(window_slot) + h;
+      entry_kind[h] = sq_window_kind[slot*KIND_W+:KIND_W];
+      entry_line[h] = sq_window_line[slot*LINE_W+:LINE_W];
+      entry_start[h] = sq_window_start[slot*LINE_OFF_W+:LINE_OFF_W];
+      entry_end[h] = sq_window_end[slot*LINE_OFF_W+:LINE_OFF_W];
+      entry_split[h] = sq_window_split[slot];
+      entry_data[h] = sq_window_data[slot*DATA_W+:DATA_W];
+      entry_line2[h] = sq_window_line2[slot*LINE_W+:LINE_W];
+      entry_end2[h] = sq_window_end2[slot*LINE_OFF_W+:LINE_OFF_W];
+      entry_bytes[h] = range_bytes(entry_start[h], entry_end[h], entry_split[h], entry_end2[h]);
+    end
+  end
+
   // commit
-  wire [KIND_W-1:0] head0_kind = sq_head0_op[OP_KIND_LSB+:KIND_W];
-  wire [KIND_W-1:0] head1_kind = sq_head1_op[OP_KIND_LSB+:KIND_W];
+  wire [KIND_W-1:0] head0_kind = entry_kind[0];
+  wire [KIND_W-1:0] head1_kind = entry_kind[1];
   wire store0 = sb_cm_fire && cm_sq_cnt >= 2'd1 && head0_kind == KIND_STORE;
   wire store1 = sb_cm_fire && cm_sq_cnt == 2'd2 && head1_kind == KIND_STORE;
-  wire store0_upper = store_upper(sq_head0_start, sq_head0_op);
-  wire store1_upper = store_upper(sq_head1_start, sq_head1_op);
-  int store0_last;
-  int store1_last;
-  assign store0_last = store_end(sq_head0_start, sq_head0_op);
-  assign store1_last = store_end(sq_head1_start, sq_head1_op);
-  wire store0_crosses = store0_last >= LINE_BYTES;
-  wire store1_crosses = store1_last >= LINE_BYTES;
+  wire store0_upper = store_upper(entry_start[0], entry_bytes[0]);
+  wire store1_upper = store_upper(entry_start[1], entry_bytes[1]);
   wire barrier0 = sb_cm_fire && cm_sq_cnt >= 2'd1 && head0_kind != KIND_STORE;
   wire barrier1 = sb_cm_fire && cm_sq_cnt == 2'd2 && head1_kind != KIND_STORE;
 
   wire [ENTRY_W-1:0] part_image[4];
   assign part_image[0] = store_part(
-      sq_head0_line, sq_head0_line2, sq_head0_start, sq_head0_op, sq_head0_data, 1'b0
+      entry_line[0], entry_line2[0], entry_start[0], entry_bytes[0], entry_data[0], 1'b0
   );
   assign part_image[1] = store_part(
-      sq_head0_line, sq_head0_line2, sq_head0_start, sq_head0_op, sq_head0_data, 1'b1
+      entry_line[0], entry_line2[0], entry_start[0], entry_bytes[0], entry_data[0], 1'b1
   );
   assign part_image[2] = store_part(
-      sq_head1_line, sq_head1_line2, sq_head1_start, sq_head1_op, sq_head1_data, 1'b0
+      entry_line[1], entry_line2[1], entry_start[1], entry_bytes[1], entry_data[1], 1'b0
   );
   assign part_image[3] = store_part(
-      sq_head1_line, sq_head1_line2, sq_head1_start, sq_head1_op, sq_head1_data, 1'b1
+      entry_line[1], entry_line2[1], entry_start[1], entry_bytes[1], entry_data[1], 1'b1
   );
 
   // drain
@@ -453,16 +465,14 @@ module chl_sb_chk (
 
   a_store0_range :
   assert property (@(posedge clk) disable iff (!rst_n) store0 |->
-    sq_head0_split == store0_crosses &&
-    int'(sq_head0_end) == (store0_crosses ? LINE_BYTES - 1 : store0_last) &&
-    (!store0_crosses || int'(sq_head0_end2) == store0_last - LINE_BYTES))
+    (entry_bytes[0] == 1 || entry_bytes[0] == 2 || entry_bytes[0] == 4 || entry_bytes[0] == 8) &&
+    (!entry_split[0] || int'(entry_end[0]) == LINE_BYTES - 1))
   else $error("chl_sb: committed store in slot 0 has an empty or wrong-sized range or halves");
 
   a_store1_range :
   assert property (@(posedge clk) disable iff (!rst_n) store1 |->
-    sq_head1_split == store1_crosses &&
-    int'(sq_head1_end) == (store1_crosses ? LINE_BYTES - 1 : store1_last) &&
-    (!store1_crosses || int'(sq_head1_end2) == store1_last - LINE_BYTES))
+    (entry_bytes[1] == 1 || entry_bytes[1] == 2 || entry_bytes[1] == 4 || entry_bytes[1] == 8) &&
+    (!entry_split[1] || int'(entry_end[1]) == LINE_BYTES - 1))
   else $error("chl_sb: committed store in slot 1 has an empty or wrong-sized range or halves");
 
   a_head0_image :
@@ -584,14 +594,14 @@ module chl_sb_chk (
 
   // cases worth seeing
   c_split_store0 :
-  cover property (@(posedge clk) disable iff (!rst_n) store0 && sq_head0_split);
+  cover property (@(posedge clk) disable iff (!rst_n) store0 && entry_split[0]);
 
   c_split_store1 :
-  cover property (@(posedge clk) disable iff (!rst_n) store1 && sq_head1_split);
+  cover property (@(posedge clk) disable iff (!rst_n) store1 && entry_split[1]);
 
   c_two_split_stores :
   cover property (@(posedge clk) disable iff (!rst_n)
-    store0 && sq_head0_split && store1 && sq_head1_split);
+    store0 && entry_split[0] && store1 && entry_split[1]);
 
   c_merge :
   cover property (@(posedge clk) disable iff (!rst_n) merged_parts != 0);
@@ -619,24 +629,6 @@ bind chl_sb chl_sb_chk #(
     .cm_ld_cnt(cm_ld_cnt),
     .cm_sq_cnt(cm_sq_cnt),
     .sb_cm_fire(sb_cm_fire),
-    .sq_head0_op(sq_head0_op),
-    .sq_head0_rob(sq_head0_rob),
-    .sq_head0_line(sq_head0_line),
-    .sq_head0_start(sq_head0_start),
-    .sq_head0_end(sq_head0_end),
-    .sq_head0_split(sq_head0_split),
-    .sq_head0_data(sq_head0_data),
-    .sq_head0_line2(sq_head0_line2),
-    .sq_head0_end2(sq_head0_end2),
-    .sq_head1_op(sq_head1_op),
-    .sq_head1_rob(sq_head1_rob),
-    .sq_head1_line(sq_head1_line),
-    .sq_head1_start(sq_head1_start),
-    .sq_head1_end(sq_head1_end),
-    .sq_head1_split(sq_head1_split),
-    .sq_head1_data(sq_head1_data),
-    .sq_head1_line2(sq_head1_line2),
-    .sq_head1_end2(sq_head1_end2),
     .l1st0_valid(l1st0_valid),
     .l1st0_ready(l1st0_ready),
     .l1st0_addr(l1st0_addr),
@@ -671,6 +663,14 @@ bind chl_sb chl_sb_chk #(
     .sb_valid(sb_valid),
     .sb_empty(sb_empty),
     .sb_ev_stores(sb_ev_stores),
+    .sq_window_kind(sq_window_kind),
+    .sq_window_line(sq_window_line),
+    .sq_window_start(sq_window_start),
+    .sq_window_end(sq_window_end),
+    .sq_window_split(sq_window_split),
+    .sq_window_data(sq_window_data),
+    .sq_window_line2(sq_window_line2),
+    .sq_window_end2(sq_window_end2),
     .sb_head_idx(sb_head_idx),
     .sb_tail_idx(sb_tail_idx),
     .sb_count(sb_count),

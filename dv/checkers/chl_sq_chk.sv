@@ -75,20 +75,7 @@ module chl_sq_chk (
     sq_head0_rob,
     sq_head0_line,
     sq_head0_start,
-    sq_head0_end,
-    sq_head0_split,
     sq_head0_data,
-    sq_head0_line2,
-    sq_head0_end2,
-    sq_head1_op,
-    sq_head1_rob,
-    sq_head1_line,
-    sq_head1_start,
-    sq_head1_end,
-    sq_head1_split,
-    sq_head1_data,
-    sq_head1_line2,
-    sq_head1_end2,
     cpl0_valid,
     cpl0_rob,
     cpl0_exc,
@@ -104,7 +91,15 @@ module chl_sq_chk (
     at_cpl_valid,
     at_cpl_exc,
     at_cpl_cause,
-    at_cpl_data
+    at_cpl_data,
+    sq_window_kind,
+    sq_window_line,
+    sq_window_start,
+    sq_window_end,
+    sq_window_split,
+    sq_window_data,
+    sq_window_line2,
+    sq_window_end2
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -201,27 +196,12 @@ module chl_sq_chk (
   input [SQ_ENTRIES-1:0] sq_addr_ready;
   input [SQ_ENTRIES-1:0] sq_data_ready;
 
-  // head entry 0
+  // head entry
   input [OP_W-1:0] sq_head0_op;
   input [ROB_POS_W-1:0] sq_head0_rob;
   input [LINE_W-1:0] sq_head0_line;
   input [LINE_OFF_W-1:0] sq_head0_start;
-  input [LINE_OFF_W-1:0] sq_head0_end;
-  input sq_head0_split;
   input [DATA_W-1:0] sq_head0_data;
-  input [LINE_W-1:0] sq_head0_line2;
-  input [LINE_OFF_W-1:0] sq_head0_end2;
-
-  // head entry 1
-  input [OP_W-1:0] sq_head1_op;
-  input [ROB_POS_W-1:0] sq_head1_rob;
-  input [LINE_W-1:0] sq_head1_line;
-  input [LINE_OFF_W-1:0] sq_head1_start;
-  input [LINE_OFF_W-1:0] sq_head1_end;
-  input sq_head1_split;
-  input [DATA_W-1:0] sq_head1_data;
-  input [LINE_W-1:0] sq_head1_line2;
-  input [LINE_OFF_W-1:0] sq_head1_end2;
 
   // completion 0
   input cpl0_valid;
@@ -246,6 +226,16 @@ module chl_sq_chk (
   input at_cpl_exc;
   input [CAUSE_W-1:0] at_cpl_cause;
   input [DATA_W-1:0] at_cpl_data;
+
+  // head window
+  input [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
+  input [SQ_WINDOW*LINE_W-1:0] sq_window_line;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end;
+  input [SQ_WINDOW-1:0] sq_window_split;
+  input [SQ_WINDOW*DATA_W-1:0] sq_window_data;
+  input [SQ_WINDOW*LINE_W-1:0] sq_window_line2;
+  input [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end2;
 
   localparam [SQ_ENTRIES-1:0] ENTRY_ZERO = 1;
   localparam [LINE_OFF_W:0] OFFSET_ONE = 1;
@@ -272,6 +262,7 @@ module chl_sq_chk (
   logic [LINE_OFF_W-1:0] shadow_end[SQ_ENTRIES];
   logic [LINE_W-1:0] shadow_line2[SQ_ENTRIES];
   logic [LINE_OFF_W-1:0] shadow_end2[SQ_ENTRIES];
+  logic [DATA_W-1:0] shadow_data[SQ_ENTRIES];
   longint unsigned cycle;
   longint unsigned addr_cycle[SQ_ENTRIES];
   longint unsigned data_cycle[SQ_ENTRIES];
@@ -300,7 +291,6 @@ module chl_sq_chk (
   logic [LINE_OFF_W-1:0] sa_expected_end;
   logic [LINE_W-1:0] sa_expected_line2;
   logic [SQ_IDX_W-1:0] head0_idx;
-  logic [SQ_IDX_W-1:0] head1_idx;
 
   // ops that complete only after executing at the head, and the result handed over for them
   logic [SQ_ENTRIES-1:0] shadow_executes;
@@ -363,7 +353,6 @@ module chl_sq_chk (
     if (&sa_addr[PAGE_OFF_W-1:LINE_OFF_W]) sa_expected_line2 = {sa_ppn2, PAGE_LINE_W'(0)};
     else sa_expected_line2 = sa_addr[PA_W-1:LINE_OFF_W] + 1'b1;
     head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
-    head1_idx = (int'(head0_idx) == SQ_ENTRIES - 1) ? '0 : head0_idx + 1'b1;
   end
 
   // completions of this cycle
@@ -447,7 +436,10 @@ module chl_sq_chk (
           shadow_line2[e] <= sa_expected_line2;
           shadow_end2[e]  <= sa_last[LINE_OFF_W-1:0];
         end
-        if (sd_write[e]) data_cycle[e] <= cycle;
+        if (sd_write[e]) begin
+          data_cycle[e]  <= cycle;
+          shadow_data[e] <= sd_data;
+        end
       end
     end
   end
@@ -539,6 +531,66 @@ module chl_sq_chk (
     end
   end
 
+  // head window, registered from the entries at the head of the previous cycle
+  logic [SQ_WINDOW-1:0] window_known;
+  logic [SQ_WINDOW-1:0] window_ranged;
+  logic [SQ_WINDOW-1:0] window_filled;
+  logic [KIND_W-1:0] window_kind[SQ_WINDOW];
+  logic [LINE_W-1:0] window_line[SQ_WINDOW];
+  logic [LINE_OFF_W-1:0] window_start[SQ_WINDOW];
+  logic [LINE_OFF_W-1:0] window_end[SQ_WINDOW];
+  logic window_split[SQ_WINDOW];
+  logic [LINE_W-1:0] window_line2[SQ_WINDOW];
+  logic [LINE_OFF_W-1:0] window_end2[SQ_WINDOW];
+  logic [DATA_W-1:0] window_data[SQ_WINDOW];
+  logic [SQ_WINDOW-1:0] window_wrong;
+  int window_entry[SQ_WINDOW];
+
+  always_comb begin
+    for (int w = 0; w < SQ_WINDOW; w++) window_entry[w] = (int'(head0_idx) + w) % SQ_ENTRIES;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_known  <= '0;
+      window_ranged <= '0;
+      window_filled <= '0;
+    end else begin
+      for (int w = 0; w < SQ_WINDOW; w++) begin
+        window_known[w]  <= shadow_valid[window_entry[w]];
+        window_ranged[w] <= shadow_valid[window_entry[w]] && shadow_range[window_entry[w]];
+        window_filled[w] <= shadow_valid[window_entry[w]] && !expected_kill[window_entry[w]] &&
+            (shadow_has_data[window_entry[w]] || sd_write[window_entry[w]]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < SQ_WINDOW; w++) begin
+      window_kind[w]  <= shadow_kind[window_entry[w]];
+      window_line[w]  <= shadow_line[window_entry[w]];
+      window_start[w] <= shadow_start[window_entry[w]];
+      window_end[w]   <= shadow_end[window_entry[w]];
+      window_split[w] <= shadow_split[window_entry[w]];
+      window_line2[w] <= shadow_line2[window_entry[w]];
+      window_end2[w]  <= shadow_end2[window_entry[w]];
+      window_data[w]  <= sd_write[window_entry[w]] ? sd_data : shadow_data[window_entry[w]];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < SQ_WINDOW; w++) begin
+      window_wrong[w] = (window_known[w] && sq_window_kind[w*KIND_W+:KIND_W] != window_kind[w]) ||
+          (window_ranged[w] && (sq_window_line[w*LINE_W+:LINE_W] != window_line[w] ||
+          sq_window_start[w*LINE_OFF_W+:LINE_OFF_W] != window_start[w] ||
+          sq_window_end[w*LINE_OFF_W+:LINE_OFF_W] != window_end[w] ||
+          sq_window_split[w] != window_split[w] || (window_split[w] &&
+          (sq_window_line2[w*LINE_W+:LINE_W] != window_line2[w] ||
+          sq_window_end2[w*LINE_OFF_W+:LINE_OFF_W] != window_end2[w])))) ||
+          (window_filled[w] && sq_window_data[w*DATA_W+:DATA_W] != window_data[w]);
+    end
+  end
+
   // store address and data ports
   sa_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> sa_ready !== 1'b1 && sd_ready !== 1'b1)
@@ -621,28 +673,16 @@ module chl_sq_chk (
       shadow_valid[head0_idx] |-> sq_head0_rob == shadow_rob[head0_idx])
   else $error("sq_head0_rob %h is not the rob of entry %0d", sq_head0_rob, head0_idx);
 
-  head1_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_valid[head1_idx] |-> sq_head1_rob == shadow_rob[head1_idx])
-  else $error("sq_head1_rob %h is not the rob of entry %0d", sq_head1_rob, head1_idx);
-
   head0_halves :
   assert property (@(posedge clk) disable iff (!rst_n)
       shadow_valid[head0_idx] && shadow_range[head0_idx] |->
-      sq_head0_line == shadow_line[head0_idx] && sq_head0_start == shadow_start[head0_idx] &&
-      sq_head0_end == shadow_end[head0_idx] && sq_head0_split == shadow_split[head0_idx] &&
-      (!sq_head0_split || (sq_head0_line2 == shadow_line2[head0_idx] &&
-      sq_head0_end2 == shadow_end2[head0_idx])))
+      sq_head0_line == shadow_line[head0_idx] && sq_head0_start == shadow_start[head0_idx])
   else $error("sq head 0 (entry %0d) differs from the entry's address", $sampled(head0_idx));
 
-  head1_halves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      shadow_valid[head1_idx] && shadow_range[head1_idx] |->
-      sq_head1_line == shadow_line[head1_idx] && sq_head1_start == shadow_start[head1_idx] &&
-      sq_head1_end == shadow_end[head1_idx] && sq_head1_split == shadow_split[head1_idx] &&
-      (!sq_head1_split || (sq_head1_line2 == shadow_line2[head1_idx] &&
-      sq_head1_end2 == shadow_end2[head1_idx])))
-  else $error("sq head 1 (entry %0d) differs from the entry's address", $sampled(head1_idx));
+  // head window
+  window_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) window_wrong == '0)
+  else $error("sq head window slots %b differ from their entries", $sampled(window_wrong));
 
   // store address pipe a1
   a1_valid_in_reset :
@@ -914,20 +954,7 @@ bind chl_sq chl_sq_chk #(
     .sq_head0_rob(sq_head0_rob),
     .sq_head0_line(sq_head0_line),
     .sq_head0_start(sq_head0_start),
-    .sq_head0_end(sq_head0_end),
-    .sq_head0_split(sq_head0_split),
     .sq_head0_data(sq_head0_data),
-    .sq_head0_line2(sq_head0_line2),
-    .sq_head0_end2(sq_head0_end2),
-    .sq_head1_op(sq_head1_op),
-    .sq_head1_rob(sq_head1_rob),
-    .sq_head1_line(sq_head1_line),
-    .sq_head1_start(sq_head1_start),
-    .sq_head1_end(sq_head1_end),
-    .sq_head1_split(sq_head1_split),
-    .sq_head1_data(sq_head1_data),
-    .sq_head1_line2(sq_head1_line2),
-    .sq_head1_end2(sq_head1_end2),
     .cpl0_valid(cpl0_valid),
     .cpl0_rob(cpl0_rob),
     .cpl0_exc(cpl0_exc),
@@ -943,5 +970,13 @@ bind chl_sq chl_sq_chk #(
     .at_cpl_valid(at_cpl_valid),
     .at_cpl_exc(at_cpl_exc),
     .at_cpl_cause(at_cpl_cause),
-    .at_cpl_data(at_cpl_data)
+    .at_cpl_data(at_cpl_data),
+    .sq_window_kind(sq_window_kind),
+    .sq_window_line(sq_window_line),
+    .sq_window_start(sq_window_start),
+    .sq_window_end(sq_window_end),
+    .sq_window_split(sq_window_split),
+    .sq_window_data(sq_window_data),
+    .sq_window_line2(sq_window_line2),
+    .sq_window_end2(sq_window_end2)
 );

@@ -75,16 +75,7 @@ module tb_sq;
   wire [ROB_POS_W-1:0] sq_head0_rob;
   wire [LINE_W-1:0] sq_head0_line;
   wire [LINE_OFF_W-1:0] sq_head0_start;
-  wire [LINE_OFF_W-1:0] sq_head0_end;
-  wire sq_head0_split;
   wire [DATA_W-1:0] sq_head0_data;
-  wire [OP_W-1:0] sq_head1_op;
-  wire [ROB_POS_W-1:0] sq_head1_rob;
-  wire [LINE_W-1:0] sq_head1_line;
-  wire [LINE_OFF_W-1:0] sq_head1_start;
-  wire [LINE_OFF_W-1:0] sq_head1_end;
-  wire sq_head1_split;
-  wire [DATA_W-1:0] sq_head1_data;
   wire cpl0_valid;
   wire [ROB_POS_W-1:0] cpl0_rob;
   wire cpl0_exc;
@@ -96,6 +87,14 @@ module tb_sq;
   wire [CAUSE_W-1:0] cpl1_cause;
   wire [DATA_W-1:0] cpl1_data;
   wire sq_at_ready;
+  wire [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
+  wire [SQ_WINDOW*LINE_W-1:0] sq_window_line;
+  wire [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_start;
+  wire [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end;
+  wire [SQ_WINDOW-1:0] sq_window_split;
+  wire [SQ_WINDOW*DATA_W-1:0] sq_window_data;
+  wire [SQ_WINDOW*LINE_W-1:0] sq_window_line2;
+  wire [SQ_WINDOW*LINE_OFF_W-1:0] sq_window_end2;
 
   chl_sq #(
       .LQ_ENTRIES (LQ_ENTRIES),
@@ -170,16 +169,7 @@ module tb_sq;
       .sq_head0_rob        (sq_head0_rob),
       .sq_head0_line       (sq_head0_line),
       .sq_head0_start      (sq_head0_start),
-      .sq_head0_end        (sq_head0_end),
-      .sq_head0_split      (sq_head0_split),
       .sq_head0_data       (sq_head0_data),
-      .sq_head1_op         (sq_head1_op),
-      .sq_head1_rob        (sq_head1_rob),
-      .sq_head1_line       (sq_head1_line),
-      .sq_head1_start      (sq_head1_start),
-      .sq_head1_end        (sq_head1_end),
-      .sq_head1_split      (sq_head1_split),
-      .sq_head1_data       (sq_head1_data),
       .cpl0_valid          (cpl0_valid),
       .cpl0_rob            (cpl0_rob),
       .cpl0_exc            (cpl0_exc),
@@ -194,7 +184,15 @@ module tb_sq;
       .at_cpl_valid        (1'b0),
       .at_cpl_exc          (1'b0),
       .at_cpl_cause        ('0),
-      .at_cpl_data         ('0)
+      .at_cpl_data         ('0),
+      .sq_window_kind      (sq_window_kind),
+      .sq_window_line      (sq_window_line),
+      .sq_window_start     (sq_window_start),
+      .sq_window_end       (sq_window_end),
+      .sq_window_split     (sq_window_split),
+      .sq_window_data      (sq_window_data),
+      .sq_window_line2     (sq_window_line2),
+      .sq_window_end2      (sq_window_end2)
   );
 
   // reference model of the entries
@@ -230,6 +228,17 @@ module tb_sq;
   // the load in each pipe this cycle
   int ld_position[PIPES];
   int ld_head[PIPES];
+
+  // head window expected in this cycle, taken from the entries at the head of the last cycle
+  bit win_valid[SQ_WINDOW];
+  bit win_addr[SQ_WINDOW];
+  bit win_data[SQ_WINDOW];
+  int win_entry[SQ_WINDOW];
+  bit [KIND_W-1:0] win_kind[SQ_WINDOW];
+  bit [LINE_W-1:0] win_line[SQ_WINDOW];
+  bit [LINE_OFF_W-1:0] win_start[SQ_WINDOW];
+  bit [LINE_OFF_W-1:0] win_end[SQ_WINDOW];
+  bit [DATA_W-1:0] win_value[SQ_WINDOW];
 
   // expected search results of the last checked cycle
   bit exp_hit[PIPES];
@@ -392,10 +401,8 @@ module tb_sq;
     if (sq_at_ready !== 1'b0) fail("sq_at_ready high with only stores in the queue");
     check_completion(0, cpl0_valid, cpl0_rob, cpl0_exc, cpl0_cause, cpl0_data);
     check_completion(1, cpl1_valid, cpl1_rob, cpl1_exc, cpl1_cause, cpl1_data);
-    check_head(0, sq_head0_op, sq_head0_rob, sq_head0_line, sq_head0_start, sq_head0_end,
-               sq_head0_split, sq_head0_data);
-    check_head(1, sq_head1_op, sq_head1_rob, sq_head1_line, sq_head1_start, sq_head1_end,
-               sq_head1_split, sq_head1_data);
+    check_head(sq_head0_op, sq_head0_rob, sq_head0_line, sq_head0_start, sq_head0_data);
+    check_window();
   endfunction
 
   function automatic void check_completion(int port, logic valid, logic [ROB_POS_W-1:0] rob,
@@ -427,40 +434,84 @@ module tb_sq;
     end
   endfunction
 
-  // head read ports show the entry at the head pointer and the next one
-  function automatic void check_head(int offset, logic [OP_W-1:0] op, logic [ROB_POS_W-1:0] rob,
+  // head read port shows the entry at the head pointer
+  function automatic void check_head(logic [OP_W-1:0] op, logic [ROB_POS_W-1:0] rob,
                                      logic [LINE_W-1:0] line, logic [LINE_OFF_W-1:0] start,
-                                     logic [LINE_OFF_W-1:0] last, logic split,
                                      logic [DATA_W-1:0] data);
-    int i = index_of(head_seq + offset);
+    int i = index_of(head_seq);
     if (!m_valid[i]) return;
     checks++;
     if (op !== m_op[i] || rob !== m_rob[i])
+      fail($sformatf("head (entry %0d): op %h rob %h, expected %h %h", i, op, rob, m_op[i], m_rob[i]));
+    if (m_addr_ready[i] && !m_empty[i] && (line !== m_line[i] || start !== m_start[i]))
       fail($sformatf(
-           "head %0d (entry %0d): op %h rob %h, expected %h %h",
-           offset,
-           i,
-           op,
-           rob,
-           m_op[i],
-           m_rob[i]
-           ));
-    if (m_addr_ready[i] && !m_empty[i] &&
-        (line !== m_line[i] || start !== m_start[i] || last !== m_end[i] || split !== 1'b0))
-      fail($sformatf(
-           "head %0d (entry %0d): line %h bytes %0d..%0d split %b, expected %h %0d..%0d 0",
-           offset,
+           "head (entry %0d): line %h start %0d, expected %h %0d",
            i,
            line,
            start,
-           last,
-           split,
            m_line[i],
-           m_start[i],
-           m_end[i]
+           m_start[i]
            ));
     if (m_data_ready[i] && data !== m_data[i])
-      fail($sformatf("head %0d (entry %0d): data %h, expected %h", offset, i, data, m_data[i]));
+      fail($sformatf("head (entry %0d): data %h, expected %h", i, data, m_data[i]));
+  endfunction
+
+  // the window holds the six entries from the head of the last cycle, with the data transferred
+  // in that cycle
+  function automatic void expect_window();
+    bit data_fire = sd_valid && sd_ready;
+    for (int w = 0; w < SQ_WINDOW; w++) begin
+      int i = index_of(head_seq + w);
+      win_entry[w] = i;
+      win_valid[w] = m_valid[i];
+      win_kind[w]  = kind_of(i);
+      win_addr[w]  = m_valid[i] && m_addr_ready[i] && !m_empty[i];
+      win_line[w]  = m_line[i];
+      win_start[w] = m_start[i];
+      win_end[w]   = m_end[i];
+      win_data[w]  = m_valid[i] && !killed(i) && (m_data_ready[i] || (data_fire && sd_idx == i));
+      win_value[w] = (data_fire && sd_idx == i) ? sd_data : m_data[i];
+    end
+  endfunction
+
+  function automatic void check_window();
+    for (int w = 0; w < SQ_WINDOW; w++) begin
+      int i = win_entry[w];
+      if (!win_valid[w]) continue;
+      checks++;
+      if (sq_window_kind[w*KIND_W+:KIND_W] !== win_kind[w])
+        fail($sformatf(
+             "window %0d (entry %0d): kind %0d, expected %0d",
+             w,
+             i,
+             sq_window_kind[w*KIND_W+:KIND_W],
+             win_kind[w]
+             ));
+      if (win_addr[w] && (sq_window_line[w*LINE_W+:LINE_W] !== win_line[w] ||
+                          sq_window_start[w*LINE_OFF_W+:LINE_OFF_W] !== win_start[w] ||
+                          sq_window_end[w*LINE_OFF_W+:LINE_OFF_W] !== win_end[w] ||
+                          sq_window_split[w] !== 1'b0))
+        fail($sformatf(
+             "window %0d (entry %0d): line %h bytes %0d..%0d split %b, expected %h %0d..%0d 0",
+             w,
+             i,
+             sq_window_line[w*LINE_W+:LINE_W],
+             sq_window_start[w*LINE_OFF_W+:LINE_OFF_W],
+             sq_window_end[w*LINE_OFF_W+:LINE_OFF_W],
+             sq_window_split[w],
+             win_line[w],
+             win_start[w],
+             win_end[w]
+             ));
+      if (win_data[w] && sq_window_data[w*DATA_W+:DATA_W] !== win_value[w])
+        fail($sformatf(
+             "window %0d (entry %0d): data %h, expected %h",
+             w,
+             i,
+             sq_window_data[w*DATA_W+:DATA_W],
+             win_value[w]
+             ));
+    end
   endfunction
 
   // the transfers of the cycle that ends at this edge
@@ -586,6 +637,7 @@ module tb_sq;
     @(negedge clk);
     check_outputs();
     @(posedge clk);
+    expect_window();
     update_model();
     cycle++;
 
@@ -615,6 +667,7 @@ module tb_sq;
       m_data_cycle[i] = 0;
       m_reported[i] = 0;
     end
+    for (int w = 0; w < SQ_WINDOW; w++) win_valid[w] = 0;
     for (int port = 0; port < 2; port++) begin
       exp_cpl_valid[port] = 0;
       exp_cpl_rob[port]   = '0;
