@@ -207,7 +207,7 @@ Every buffered store is older than every load in the LQ, so an SQ match always t
 Atomics and fences
 ------------------
 
-``chl_atomic`` executes one op at a time, always the SQ head. The SQ reads the head entry through the port that commit uses and adds ``sq_at_ready``, which is high when the head holds an LR, SC, AMO or fence that has its address and data, has not completed, and took no exception at its address. The atomic unit starts the op when that bit is high, the entry's ROB position equals ``rob_head``, the store buffer is empty where the op needs it, no flush is transferred and the unit is idle. The start decision is one 9-bit compare after the head read, and everything after it runs from registers:
+``chl_atomic`` executes one op at a time, always the SQ head. The SQ drives the op, ROB position, address and data of its head entry to the atomic unit (``sq_head0_*``) and adds ``sq_at_ready``, which is high when the head holds an LR, SC, AMO or fence that has its address and data, has not completed, and took no exception at its address. The atomic unit starts the op when that bit is high, the entry's ROB position equals ``rob_head``, the store buffer is empty where the op needs it, no flush is transferred and the unit is idle. The start decision is one 9-bit compare after the head read, and everything after it runs from registers:
 
 .. list-table::
    :header-rows: 1

@@ -16,7 +16,7 @@ Choibalsan-LSQ is the load-store queue and memory-disambiguation unit of a 64-bi
    |  chl_lq  | |            chl_sq (64 entries)   |         |  |        |
    | 96 loads | |  CAM, youngest-older select      <---------+--+ A0     |
    +---+------+ +--------------+-------------------+            +--------+
-       | waits                 | head entries
+       | waits                 | head window
    +---v-------+         +-----v---------------+  +------------+  +----------+
    | chl_replay|         | chl_sb              |  | chl_atomic |  | chl_regs |
    | wake-up,  |         | commit, 16-entry    |  | LR, SC,    |  | control, |
