@@ -15,12 +15,12 @@ module chl_mdp (
     alloc_sq_idx1,
     alloc_sq_op1,
     alloc_sq_pcidx1,
+    lp0_s0_idx,
     lp0_s1_valid,
-    lp0_s1_idx,
     lp0_s1_mask,
     lp0_s1_mask_lo,
+    lp1_s0_idx,
     lp1_s1_valid,
-    lp1_s1_idx,
     lp1_s1_mask,
     lp1_s1_mask_lo,
     sq_addr_ready,
@@ -60,13 +60,13 @@ module chl_mdp (
   input [OP_W-1:0] alloc_sq_op1;
   input [MDP_IDX_W-1:0] alloc_sq_pcidx1;
 
-  // s1 of the load pipes
+  // s0 and s1 of the load pipes
+  input [LQ_IDX_W-1:0] lp0_s0_idx;
   input lp0_s1_valid;
-  input [LQ_IDX_W-1:0] lp0_s1_idx;
   input [SQ_ENTRIES-1:0] lp0_s1_mask;
   input [SQ_ENTRIES-1:0] lp0_s1_mask_lo;
+  input [LQ_IDX_W-1:0] lp1_s0_idx;
   input lp1_s1_valid;
-  input [LQ_IDX_W-1:0] lp1_s1_idx;
   input [SQ_ENTRIES-1:0] lp1_s1_mask;
   input [SQ_ENTRIES-1:0] lp1_s1_mask_lo;
   input [SQ_ENTRIES-1:0] sq_addr_ready;
@@ -318,11 +318,11 @@ module chl_mdp (
     end
   endgenerate
 
-  // s1 set compare, qualified by the load's own mask so that a reused sq index never holds it
-  reg lp0_pred_read;
-  reg lp1_pred_read;
-  reg [SET_W-1:0] lp0_set_s1;
-  reg [SET_W-1:0] lp1_set_s1;
+  // s0 read of the load's answer
+  reg lp0_pred_s0;
+  reg lp1_pred_s0;
+  reg [SET_W-1:0] lp0_set_s0;
+  reg [SET_W-1:0] lp1_set_s0;
   reg train_load_has;
   reg [SET_W-1:0] train_load_set;
   reg [MDP_IDX_W-1:0] train_load_pcidx;
@@ -330,21 +330,21 @@ module chl_mdp (
 
   // lq reads as and-or muxes, because the lq size need not be a power of two
   always @(*) begin
-    lp0_pred_read = 1'b0;
-    lp1_pred_read = 1'b0;
-    lp0_set_s1 = {SET_W{1'b0}};
-    lp1_set_s1 = {SET_W{1'b0}};
+    lp0_pred_s0 = 1'b0;
+    lp1_pred_s0 = 1'b0;
+    lp0_set_s0 = {SET_W{1'b0}};
+    lp1_set_s0 = {SET_W{1'b0}};
     train_load_has = 1'b0;
     train_load_set = {SET_W{1'b0}};
     train_load_pcidx = {MDP_IDX_W{1'b0}};
     for (row = 0; row < LQ_ENTRIES; row = row + 1) begin
-      if (lp0_s1_idx == row[LQ_IDX_W-1:0]) begin
-        lp0_pred_read = lq_pred[row];
-        lp0_set_s1 = lq_set[row*SET_W+:SET_W];
+      if (lp0_s0_idx == row[LQ_IDX_W-1:0]) begin
+        lp0_pred_s0 = lq_pred[row];
+        lp0_set_s0  = lq_set[row*SET_W+:SET_W];
       end
-      if (lp1_s1_idx == row[LQ_IDX_W-1:0]) begin
-        lp1_pred_read = lq_pred[row];
-        lp1_set_s1 = lq_set[row*SET_W+:SET_W];
+      if (lp1_s0_idx == row[LQ_IDX_W-1:0]) begin
+        lp1_pred_s0 = lq_pred[row];
+        lp1_set_s0  = lq_set[row*SET_W+:SET_W];
       end
       train_load_has = train_load_has | (train_lq_onehot_t1[row] & lq_has_set[row]);
       train_load_set = train_load_set | ({SET_W{train_lq_onehot_t1[row]}} & lq_set[row*SET_W+:SET_W]);
@@ -353,8 +353,42 @@ module chl_mdp (
     end
   end
 
-  wire lp0_pred_s1 = lp0_s1_valid & lp0_pred_read;
-  wire lp1_pred_s1 = lp1_s1_valid & lp1_pred_read;
+  // s1 answer
+  // The first s0 of a load can be the cycle d+1 of its lookup, so an answer written into the
+  // load's entry at the end of s0 is taken in place of the read.
+  wire [1:0] lp0_new = {
+    look_we_l1[1] & (look_lq_idx1_l1 == lp0_s0_idx), look_we_l1[0] & (look_lq_idx0_l1 == lp0_s0_idx)
+  };
+  wire [1:0] lp1_new = {
+    look_we_l1[1] & (look_lq_idx1_l1 == lp1_s0_idx), look_we_l1[0] & (look_lq_idx0_l1 == lp1_s0_idx)
+  };
+  wire [1:0] look_pred_l1 = look_has_l1[1:0] & {2{~look_disable_l1}};
+
+  reg lp0_pred_read_s1;
+  reg lp1_pred_read_s1;
+  reg [SET_W-1:0] lp0_set_s1;
+  reg [SET_W-1:0] lp1_set_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp0_pred_read_s1 <= 1'b0;
+      lp1_pred_read_s1 <= 1'b0;
+    end else begin
+      lp0_pred_read_s1 <= lp0_new[0] ? look_pred_l1[0] : lp0_new[1] ? look_pred_l1[1] : lp0_pred_s0;
+      lp1_pred_read_s1 <= lp1_new[0] ? look_pred_l1[0] : lp1_new[1] ? look_pred_l1[1] : lp1_pred_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    lp0_set_s1 <= lp0_new[0] ? look_set_l1[0+:SET_W] :
+        lp0_new[1] ? look_set_l1[SET_W+:SET_W] : lp0_set_s0;
+    lp1_set_s1 <= lp1_new[0] ? look_set_l1[0+:SET_W] :
+        lp1_new[1] ? look_set_l1[SET_W+:SET_W] : lp1_set_s0;
+  end
+
+  // s1 set compare, qualified by the load's own mask so that a reused sq index never holds it
+  wire lp0_pred_s1 = lp0_s1_valid & lp0_pred_read_s1;
+  wire lp1_pred_s1 = lp1_s1_valid & lp1_pred_read_s1;
   reg [SQ_ENTRIES-1:0] lp0_same_s1;
   reg [SQ_ENTRIES-1:0] lp1_same_s1;
   integer entry;

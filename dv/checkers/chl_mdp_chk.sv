@@ -16,6 +16,13 @@ module chl_mdp_chk (
     reg_mdp_clear_interval,
     lq_pred,
     lq_has_set,
+    lq_set,
+    lp0_s0_idx,
+    lp1_s0_idx,
+    lp0_pred_read_s1,
+    lp1_pred_read_s1,
+    lp0_set_s1,
+    lp1_set_s1,
     lp0_s1_mask,
     lp1_s1_mask,
     sq_addr_ready,
@@ -67,6 +74,13 @@ module chl_mdp_chk (
   // per-entry answers and the s1 and s2 checks
   input [LQ_ENTRIES-1:0] lq_pred;
   input [LQ_ENTRIES-1:0] lq_has_set;
+  input [LQ_ENTRIES*SET_W-1:0] lq_set;
+  input [LQ_IDX_W-1:0] lp0_s0_idx;
+  input [LQ_IDX_W-1:0] lp1_s0_idx;
+  input lp0_pred_read_s1;
+  input lp1_pred_read_s1;
+  input [SET_W-1:0] lp0_set_s1;
+  input [SET_W-1:0] lp1_set_s1;
   input [SQ_ENTRIES-1:0] lp0_s1_mask;
   input [SQ_ENTRIES-1:0] lp1_s1_mask;
   input [SQ_ENTRIES-1:0] sq_addr_ready;
@@ -231,6 +245,29 @@ module chl_mdp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (lq_pred & ~lq_has_set) == '0)
   else $error("mdp: a load is predicted without a set");
 
+  // the answer registered in s0 is the one the load's entry holds in s1
+  logic [LQ_IDX_W-1:0] lp0_idx_s1;
+  logic [LQ_IDX_W-1:0] lp1_idx_s1;
+
+  always_ff @(posedge clk) begin
+    lp0_idx_s1 <= lp0_s0_idx;
+    lp1_idx_s1 <= lp1_s0_idx;
+  end
+
+  a_s1_answer0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && int'(lp0_idx_s1) < LQ_ENTRIES |->
+                   lp0_pred_read_s1 == lq_pred[lp0_idx_s1] && (!lq_has_set[lp0_idx_s1] ||
+                   lp0_set_s1 == lq_set[int'(lp0_idx_s1)*SET_W+:SET_W]))
+  else $error("mdp: pipe 0 compares an answer that its load's entry does not hold");
+
+  a_s1_answer1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(rst_n) && int'(lp1_idx_s1) < LQ_ENTRIES |->
+                   lp1_pred_read_s1 == lq_pred[lp1_idx_s1] && (!lq_has_set[lp1_idx_s1] ||
+                   lp1_set_s1 == lq_set[int'(lp1_idx_s1)*SET_W+:SET_W]))
+  else $error("mdp: pipe 1 compares an answer that its load's entry does not hold");
+
   a_hold_older_unknown :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ((lp0_hold_s1 & ~(lp0_s1_mask & ~sq_addr_ready)) |
@@ -286,6 +323,13 @@ bind chl_mdp chl_mdp_chk #(
     .reg_mdp_clear_interval(reg_mdp_clear_interval),
     .lq_pred(lq_pred),
     .lq_has_set(lq_has_set),
+    .lq_set(lq_set),
+    .lp0_s0_idx(lp0_s0_idx),
+    .lp1_s0_idx(lp1_s0_idx),
+    .lp0_pred_read_s1(lp0_pred_read_s1),
+    .lp1_pred_read_s1(lp1_pred_read_s1),
+    .lp0_set_s1(lp0_set_s1),
+    .lp1_set_s1(lp1_set_s1),
     .lp0_s1_mask(lp0_s1_mask),
     .lp1_s1_mask(lp1_s1_mask),
     .sq_addr_ready(sq_addr_ready),
