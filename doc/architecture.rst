@@ -168,9 +168,9 @@ Predictor
 
 The buffer of D+1 holds every write that has not reached the table, including the two of a training taken in D, so a lookup sees the training whose request was output in D-1. The write drained in D is the only one that the compare in D+1 cannot see, and the read of its row in D is not defined by the macro, which is why D compares it. The compares in D+1 start from registers and run beside the macro read.
 
-The load keeps a predicted bit, which is the valid bit of its lookup unless CTRL.MDP_DISABLE was set in cycle D. The load keeps its set either way, because training reads it. Among SQ ops only stores, SC and AMOs keep a valid set. The earliest S1 of a load is in D+2, so the answer is always there when the pipe reads it.
+The load keeps a predicted bit, which is the valid bit of its lookup unless CTRL.MDP_DISABLE was set in cycle D. The load keeps its set either way, because training reads it. Among SQ ops only stores, SC and AMOs keep a valid set. The earliest S0 of a load is in D+1, so the answer is always there by the load's first S1.
 
-The last-fetched-store table of the reference design is replaced by these per-entry sets. In S1 the predictor reads the load's set through its LQ index and compares it with the set of every SQ entry. A store holds the load when it has the same set, its bit is set in the mask that the load carries down the pipe, and its address is not ready. These are the stores that the search in the same cycle treats as unknown, so an address that the search misses always holds a predicted load of its set. The hold vector and its part below the load's own SQ position are registered, and S2 picks the youngest holding store with the same two leading-one detectors as the youngest-older select. The load pipe gives the predicted wait priority over the search result, after the fault and the conservative wait. A predicted wait is decided in S2 and is therefore among the waits that S3 knows before the L1D response, so a predicted load that waits in the cycle of a store's A2 filter leaves the reverse-search candidates instead of being flushed.
+The last-fetched-store table of the reference design is replaced by these per-entry sets. In S0 the predictor reads the set and the predicted bit of the load through the LQ index of the stage and registers them, and in S1 it compares the set with the set of every SQ entry. The answer of a load can be written at the end of its first S0, so an answer written into the entry at the end of S0 is registered in place of the read, and S1 works with exactly what the entry holds in S1. A store holds the load when it has the same set, its bit is set in the mask that the load carries down the pipe, and its address is not ready. These are the stores that the search in the same cycle treats as unknown, so an address that the search misses always holds a predicted load of its set. The hold vector and its part below the load's own SQ position are registered, and S2 picks the youngest holding store with the same two leading-one detectors as the youngest-older select. The load pipe gives the predicted wait priority over the search result, after the fault and the conservative wait. A predicted wait is decided in S2 and is therefore among the waits that S3 knows before the L1D response, so a predicted load that waits in the cycle of a store's A2 filter leaves the reverse-search candidates instead of being flushed.
 
 A stale mask bit in the pipe names a store that has committed after the S0 read. Such a store has its address, and its SQ entry is not allocated again before the load leaves S2, so it never holds the load. The wait condition in the replay unit uses the LQ entry's link bit, which is the current mask bit of the waited store, so a store that commits or whose index is reused releases the load.
 
