@@ -567,12 +567,12 @@ module chl_sq (
   // head window
   // The window is registered a cycle ahead of the staging in the store buffer, so it holds the
   // six entries that can be at the head after up to two commits. Store data transferred in this
-  // cycle is taken from the port, because its store can commit two cycles later.
+  // cycle needs no bypass, because its store completes two cycles later at the earliest and
+  // commits after that, when the window already reads the written entry.
   localparam [SQ_IDX_W:0] QUEUE_WRAP = SQ_ENTRIES[SQ_IDX_W:0];
   localparam [SQ_IDX_W-1:0] WRAP_STEP = SQ_ENTRIES[SQ_IDX_W-1:0];
 
   wire [SQ_WINDOW*SQ_IDX_W-1:0] window_idx;
-  wire [SQ_WINDOW-1:0] window_data_write;
 
   genvar window;
   generate
@@ -583,7 +583,6 @@ module chl_sq (
           sum[SQ_IDX_W-1:0];
 
       assign window_idx[window*SQ_IDX_W+:SQ_IDX_W] = idx;
-      assign window_data_write[window] = sq_sd_fire & (sd_idx == idx);
     end
   endgenerate
 
@@ -616,7 +615,7 @@ module chl_sq (
       sq_window_end[slot*LINE_OFF_W+:LINE_OFF_W] <=
           sq_end[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*LINE_OFF_W+:LINE_OFF_W];
       sq_window_split[slot] <= sq_split[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]];
-      sq_window_data[slot*DATA_W+:DATA_W] <= window_data_write[slot] ? sd_data :
+      sq_window_data[slot*DATA_W+:DATA_W] <=
           sq_data[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*DATA_W+:DATA_W];
       sq_window_line2[slot*LINE_W+:LINE_W] <=
           sq_line2[window_idx[slot*SQ_IDX_W+:SQ_IDX_W]*LINE_W+:LINE_W];
