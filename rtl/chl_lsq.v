@@ -518,7 +518,7 @@ module chl_lsq (
   wire [ROB_POS_W-1:0] at_acq_rob;
 
   // control
-  wire reg_conservative;
+  wire reg_conservative_next;
   wire reg_mdp_disable;
   wire reg_coalesce_disable;
   wire [REG_DATA_W-1:0] reg_mdp_clear_interval;
@@ -796,7 +796,7 @@ module chl_lsq (
       .wb_cause        (wb0_cause),
       .fl_valid        (fl_valid),
       .fl_rob          (fl_rob),
-      .reg_conservative(reg_conservative),
+      .reg_conservative(reg_conservative_next),
       .lp_ev_forward   (lp0_ev_forward),
       .lp_ev_replay    (lp0_ev_replay),
       .lp_ev_wait      (lp0_ev_wait),
@@ -893,7 +893,7 @@ module chl_lsq (
       .wb_cause        (wb1_cause),
       .fl_valid        (fl_valid),
       .fl_rob          (fl_rob),
-      .reg_conservative(reg_conservative),
+      .reg_conservative(reg_conservative_next),
       .lp_ev_forward   (lp1_ev_forward),
       .lp_ev_replay    (lp1_ev_replay),
       .lp_ev_wait      (lp1_ev_wait),
@@ -1244,7 +1244,7 @@ module chl_lsq (
       .reg_req_wdata         (reg_req_wdata),
       .reg_rsp_valid         (reg_rsp_valid),
       .reg_rsp_rdata         (reg_rsp_rdata),
-      .reg_conservative      (reg_conservative),
+      .reg_conservative_next (reg_conservative_next),
       .reg_mdp_disable       (reg_mdp_disable),
       .reg_coalesce_disable  (reg_coalesce_disable),
       .reg_mdp_clear_interval(reg_mdp_clear_interval),

@@ -8,7 +8,7 @@ module chl_regs (
     reg_req_wdata,
     reg_rsp_valid,
     reg_rsp_rdata,
-    reg_conservative,
+    reg_conservative_next,
     reg_mdp_disable,
     reg_coalesce_disable,
     reg_mdp_clear_interval,
@@ -46,7 +46,7 @@ module chl_regs (
   output [REG_DATA_W-1:0] reg_rsp_rdata;
 
   // control
-  output reg_conservative;
+  output reg_conservative_next;
   output reg_mdp_disable;
   output reg_coalesce_disable;
   output [REG_DATA_W-1:0] reg_mdp_clear_interval;
@@ -209,7 +209,12 @@ module chl_regs (
   assign reg_rsp_valid = reg_rsp_valid_q;
   assign reg_rsp_rdata = reg_rsp_rdata_q;
 
-  assign reg_conservative = ctrl[CTRL_CONSERVATIVE_BIT];
+  wire reg_conservative = ctrl[CTRL_CONSERVATIVE_BIT];
+
+  // a load in S0 takes the mode of the cycle after, so that a write applies to every load that
+  // enters S1 after it
+  assign reg_conservative_next = (reg_write & hit_ctrl) ? reg_req_wdata[CTRL_CONSERVATIVE_BIT] :
+      ctrl[CTRL_CONSERVATIVE_BIT];
   assign reg_mdp_disable = ctrl[CTRL_MDP_DISABLE_BIT];
   assign reg_coalesce_disable = ctrl[CTRL_COALESCE_DISABLE_BIT];
   assign reg_mdp_clear_interval = mdp_clear;
