@@ -560,7 +560,7 @@ module chl_sq_chk (
         window_known[w]  <= shadow_valid[window_entry[w]];
         window_ranged[w] <= shadow_valid[window_entry[w]] && shadow_range[window_entry[w]];
         window_filled[w] <= shadow_valid[window_entry[w]] && !expected_kill[window_entry[w]] &&
-            (shadow_has_data[window_entry[w]] || sd_write[window_entry[w]]);
+            shadow_has_data[window_entry[w]];
       end
     end
   end
@@ -574,7 +574,7 @@ module chl_sq_chk (
       window_split[w] <= shadow_split[window_entry[w]];
       window_line2[w] <= shadow_line2[window_entry[w]];
       window_end2[w]  <= shadow_end2[window_entry[w]];
-      window_data[w]  <= sd_write[window_entry[w]] ? sd_data : shadow_data[window_entry[w]];
+      window_data[w]  <= shadow_data[window_entry[w]];
     end
   end
 
