@@ -7,6 +7,17 @@ SIM_RANDOM_STATE := --two-state=random:%s --two-state-module %s
 SIM_ERROR := ^ERROR:
 export SIM_NAME SIM SIM_SEED SIM_RANDOM_STATE SIM_ERROR
 
+# many runs of one testbench, rows with the same build options sharing one compile
+# SIM_BATCH_OPTIONS is a printf format taking the row file, the output folder, the parallel runs and
+# the time limits of a run and of a compile in seconds. SIM_BATCH_LOGS takes the row number twice.
+SIM_BATCH := poppy batch --plain --threads 1
+SIM_BATCH_OPTIONS := --lanes %s --out %s -j %s --timeout %s --compile-timeout %s
+SIM_BATCH_LOGS := rows/%s/stdout rows/%s/stderr
+SIM_BATCH_RECORDS := records.txt
+SIM_BATCH_EXIT := V EXIT status=
+SIM_BATCH_TIMEOUT := V NONE timeout
+export SIM_BATCH SIM_BATCH_OPTIONS SIM_BATCH_LOGS SIM_BATCH_RECORDS SIM_BATCH_EXIT SIM_BATCH_TIMEOUT
+
 # elaboration check
 # Arguments: top, file list, folder, macro models, macro names; the macros stay black boxes.
 # The run record tells how the run ended, so a crash or a refused option cannot read as a pass.
