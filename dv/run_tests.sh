@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: run_tests.sh [--jobs N] [--build DIR] [--sims "sim verilator"] [--timeout SECONDS]
+# usage: run_tests.sh [--jobs N] [--build DIR] [--sims "sim verilator"] [--timeout SECONDS] [--no-coverage]
 #                     --suite FILE_LIST TOP DUT TEST_LIST [--suite ...]
 set -euo pipefail
 
@@ -8,6 +8,7 @@ jobs=$(nproc)
 build=$root/build/test
 sims="sim verilator"
 limit=${TEST_TIMEOUT:-600}
+coverage=1
 suites=()
 
 # build defines of a test line's flags
@@ -25,59 +26,54 @@ config_name() {
   echo "$name"
 }
 
-# one run of one test, called back through xargs
-if [ "${1:-}" = --run-one ]; then
-  shift
-  sim=$1 list=$2 top=$3 dut=$4 name=$5 seed=$6 flags=$7 dir=$8 binary=$9 limit=${10}
-  mkdir -p "$dir"
-  log=$dir/run.log
-  plusargs=(+TEST="$name" +SEED="$seed")
-  status=0
-
-  if [ "$sim" = verilator ]; then
-    extra=(+verilator+seed+"$seed")
-    case ",$flags," in *,randinit,*) extra+=(+verilator+rand+reset+2) ;; esac
-    if [ -x "$binary" ]; then
-      (cd "$dir" && timeout "$limit" "$binary" "${plusargs[@]}" "${extra[@]}") \
-        > "$log" 2>&1 < /dev/null || status=$?
-    else
-      status=-1
-    fi
-    error_pattern='Assertion failed'
-  else
-    # the simulator variables hold several words each
-    command=($SIM $SIM_SEED "$seed")
-    case ",$flags," in
-      *,randinit,*)
-        printf -v random_state -- "$SIM_RANDOM_STATE" "$seed" "$dut"
-        command+=($random_state)
-        ;;
-    esac
-    command+=($(config_defines "$flags"))
-    (cd "$dir" && timeout "$limit" "${command[@]}" -F "$list" --top "$top" "${plusargs[@]}") \
-      > "$log" 2>&1 < /dev/null || status=$?
-    error_pattern=$SIM_ERROR
-  fi
-
-  if [ "$status" -eq -1 ]; then
-    result="not built"
-  elif [ "$status" -eq 124 ]; then
-    result="timed out after ${limit}s"
-  elif [ "$status" -eq 0 ] && grep -qx "TEST PASSED $name" "$log" && ! grep -q 'TEST FAILED' "$log"; then
-    result=passed
+# result of one run from its exit status and log
+judge() {
+  local name=$1 status=$2 log=$3 error_pattern=$4
+  if [ "$status" = "not built" ]; then
+    echo "not built"
+  elif [ "$status" = timeout ]; then
+    echo "timed out after ${limit}s"
+  elif [ "$status" = 0 ] && grep -qx "TEST PASSED $name" "$log" && ! grep -q 'TEST FAILED' "$log"; then
+    echo passed
   elif grep -q "TEST FAILED" "$log"; then
-    result="failed: $(grep -m1 'TEST FAILED' "$log" | sed "s/^.*TEST FAILED $name:* *//")"
-  elif [ "$status" -ne 0 ] && grep -qE "$error_pattern" "$log"; then
-    result="failed: assertion"
-  elif [ "$status" -eq 0 ]; then
-    result="crashed: no result line"
+    echo "failed: $(grep -m1 'TEST FAILED' "$log" | sed "s/^.*TEST FAILED $name:* *//")"
+  elif [ "$status" != 0 ] && grep -qE "$error_pattern" "$log"; then
+    echo "failed: assertion"
+  elif [ "$status" = 0 ]; then
+    echo "crashed: no result line"
+  elif [[ $status =~ ^[0-9]+$ ]]; then
+    echo "crashed: exit $status"
   else
-    result="crashed: exit $status"
+    echo "crashed: $status"
   fi
-  echo "$result" > "$dir/result"
-  label=$sim
+}
+
+report() {
+  local sim=$1 top=$2 name=$3 seed=$4 flags=$5 result=$6 label=$1
   [ "$sim" = sim ] && label=${SIM_NAME:-sim}
   printf '%-10s %-8s %-28s %6s %-16s %s\n' "$label" "$top" "$name" "$seed" "${flags:--}" "$result"
+}
+
+# one verilator run, called back through xargs
+if [ "${1:-}" = --run-one ]; then
+  shift
+  top=$1 name=$2 seed=$3 flags=$4 dir=$5 binary=$6 limit=$7 coverage=$8
+  mkdir -p "$dir"
+  log=$dir/run.log
+  arguments=(+TEST="$name" +SEED="$seed" +verilator+seed+"$seed")
+  case ",$flags," in *,randinit,*) arguments+=(+verilator+rand+reset+2) ;; esac
+  [ "$coverage" -eq 0 ] || arguments+=(+verilator+coverage+file+"$dir/coverage.dat")
+  status=0
+  if [ -x "$binary" ]; then
+    (cd "$dir" && timeout "$limit" "$binary" "${arguments[@]}") > "$log" 2>&1 < /dev/null || status=$?
+    [ "$status" -ne 124 ] || status=timeout
+  else
+    status="not built"
+    : > "$log"
+  fi
+  result=$(judge "$name" "$status" "$log" 'Assertion failed')
+  echo "$result" > "$dir/result"
+  report verilator "$top" "$name" "$seed" "$flags" "$result"
   exit 0
 fi
 
@@ -87,6 +83,7 @@ while [ $# -gt 0 ]; do
     --build) build=$2; shift 2 ;;
     --sims) sims=$2; shift 2 ;;
     --timeout) limit=$2; shift 2 ;;
+    --no-coverage) coverage=0; shift ;;
     --suite) suites+=("$2|$3|$4|$5"); shift 5 ;;
     *) echo "run_tests.sh: unknown argument $1" >&2; exit 2 ;;
   esac
@@ -96,7 +93,12 @@ case $build in /*) ;; *) build=$PWD/$build ;; esac
 for sim in $sims; do
   case $sim in
     verilator) command -v verilator > /dev/null || { echo "verilator is not on PATH" >&2; exit 2; } ;;
-    sim) [ -n "${SIM:-}" ] || { echo "SIM is not set: run through make" >&2; exit 2; } ;;
+    sim)
+      for variable in SIM_SEED SIM_RANDOM_STATE SIM_ERROR SIM_BATCH SIM_BATCH_OPTIONS SIM_BATCH_LOGS \
+        SIM_BATCH_RECORDS SIM_BATCH_EXIT SIM_BATCH_TIMEOUT; do
+        [ -n "${!variable:-}" ] || { echo "$variable is not set: run through make" >&2; exit 2; }
+      done
+      ;;
     *) echo "run_tests.sh: unknown simulator $sim" >&2; exit 2 ;;
   esac
 done
@@ -151,11 +153,13 @@ if command -v ccache > /dev/null; then
   make_flags="$make_flags OBJCACHE=ccache"
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 fi
+coverage_options=()
+[ "$coverage" -eq 0 ] || coverage_options=(--coverage-line --coverage-user)
 build_one() {
   local file_list=$1 top=$2 config=$3 dir=$4 defines
   defines=($(config_defines "${config//-/,}"))
   mkdir -p "$dir"
-  verilator --binary --timing --assert -Wno-fatal --x-initial unique -j "$jobs" \
+  verilator --binary --timing --assert -Wno-fatal --x-initial unique -j "$jobs" "${coverage_options[@]}" \
     --top-module "$top" --Mdir "$dir" -o "V$top" -F "$file_list" "${defines[@]}" \
     -MAKEFLAGS "$make_flags" > "$dir/build.log" 2>&1 < /dev/null ||
     echo "verilator build of $top ($config) failed, see $dir/build.log"
@@ -168,28 +172,83 @@ for key in "${!builds[@]}"; do
   pids+=($!)
 done
 
-launch() {
-  local sim=$1 run
+# the simulator runs each suite as one batch, which compiles every build of the suite once
+# a row holds the options and plusargs of one run
+run_batch() {
+  local file_list=$1 top=$2 batch=$build/sim/$top/batch run row=0 status log
+  local rows=() options random_state
+  rm -rf "$batch"
+  mkdir -p "$batch"
   for run in "${runs[@]}"; do
-    IFS='|' read -r run_sim file_list top dut name seed flags dir binary <<< "$run"
-    [ "$run_sim" = "$sim" ] || continue
+    IFS='|' read -r run_sim run_list run_top dut name seed flags dir binary <<< "$run"
+    [ "$run_sim" = sim ] && [ "$run_list" = "$file_list" ] && [ "$run_top" = "$top" ] || continue
     rm -rf "$dir"
-    printf '%s\0' "$sim" "$file_list" "$top" "$dut" "$name" "$seed" "$flags" "$dir" "$binary" "$limit"
-  done | xargs -0 -r -n 10 -P "$jobs" "$0" --run-one || true
+    mkdir -p "$dir"
+    options="+TEST=$name +SEED=$seed $SIM_SEED $seed"
+    case ",$flags," in
+      *,randinit,*)
+        printf -v random_state -- "$SIM_RANDOM_STATE" "$seed" "$dut"
+        options="$options $random_state"
+        ;;
+    esac
+    options="$options $(config_defines "$flags" | tr '\n' ' ')"
+    echo "$options" >> "$batch/rows.txt"
+    rows+=("$run")
+  done
+  [ "${#rows[@]}" -gt 0 ] || return 0
+
+  printf -v options -- "$SIM_BATCH_OPTIONS" "$batch/rows.txt" "$batch/out" "$jobs" "$limit" "$limit"
+  # the variables hold several words each
+  (cd "$batch" && $SIM_BATCH $options -F "$file_list" --top "$top") > "$batch/batch.log" 2>&1 < /dev/null || true
+
+  for run in "${rows[@]}"; do
+    IFS='|' read -r run_sim run_list run_top dut name seed flags dir binary <<< "$run"
+    log=$dir/run.log
+    printf -v logs -- "$SIM_BATCH_LOGS" "$row" "$row"
+    (cd "$batch/out" && cat $logs) > "$log" 2> /dev/null || true
+    status=$(awk -v row="$row" '$1 == row { $1 = ""; sub(/^ /, ""); print; exit }' \
+      "$batch/out/$SIM_BATCH_RECORDS" 2> /dev/null || true)
+    case $status in
+      "$SIM_BATCH_EXIT"*) status=${status#"$SIM_BATCH_EXIT"} ;;
+      "$SIM_BATCH_TIMEOUT") status=timeout ;;
+      "") status="no record, see $batch/batch.log" ;;
+    esac
+    result=$(judge "$name" "$status" "$log" "$SIM_ERROR")
+    echo "$result" > "$dir/result"
+    report sim "$top" "$name" "$seed" "$flags" "$result"
+    row=$((row + 1))
+  done
 }
 
-for sim in $sims; do
-  [ "$sim" = verilator ] || launch "$sim"
-done
+launch_verilator() {
+  local run
+  for run in "${runs[@]}"; do
+    IFS='|' read -r run_sim file_list top dut name seed flags dir binary <<< "$run"
+    [ "$run_sim" = verilator ] || continue
+    rm -rf "$dir"
+    printf '%s\0' "$top" "$name" "$seed" "$flags" "$dir" "$binary" "$limit" "$coverage"
+  done | xargs -0 -r -n 8 -P "$jobs" "$0" --run-one || true
+}
+
+case " $sims " in
+  *" sim "*)
+    for suite in "${suites[@]}"; do
+      IFS='|' read -r file_list top dut test_list <<< "$suite"
+      file_list=$(cd "$(dirname "$file_list")" && pwd)/$(basename "$file_list")
+      run_batch "$file_list" "$top"
+    done
+    ;;
+esac
 for pid in "${pids[@]}"; do
   wait "$pid"
 done
-case " $sims " in *" verilator "*) launch verilator ;; esac
+case " $sims " in *" verilator "*) launch_verilator ;; esac
 
 # summary
 passed=0
 failed=$bad
 known_failed=0
+uncovered=()
 for run in "${runs[@]}"; do
   IFS='|' read -r sim file_list top dut name seed flags dir binary <<< "$run"
   result=$(cat "$dir/result" 2> /dev/null || echo "no result")
@@ -203,7 +262,13 @@ for run in "${runs[@]}"; do
   else
     failed=$((failed + 1))
   fi
+  if [ "$sim" = verilator ] && [ "$coverage" -eq 1 ] && [ ! -s "$dir/coverage.dat" ]; then
+    uncovered+=("${dir#"$build/"}")
+  fi
 done
+if [ "${#uncovered[@]}" -gt 0 ]; then
+  echo "no coverage.dat from ${#uncovered[@]} verilator runs: ${uncovered[*]}"
+fi
 echo "known issues: $known_failed runs failed as listed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
