@@ -46,7 +46,7 @@ if [ "${1:-}" = --one ]; then
     exit 0
   fi
   echo "$entry" | sed 's/\bknown\b,\?//; s/,$//' > "$dir/test.txt"
-  TEST_TIMEOUT=${TEST_TIMEOUT:-300} VERILATOR_OPT=-O0 "$dir/dv/run_tests.sh" --sims "$sim" \
+  TEST_TIMEOUT=${TEST_TIMEOUT:-300} VERILATOR_OPT=-O0 "$dir/dv/run_tests.sh" --sims "$sim" --no-coverage \
     --jobs "$build_jobs" --build "$dir/build" --suite "$dir/dv/tb.f" tb chl_lsq "$dir/test.txt" \
     > "$dir/run.log" 2>&1 || true
   result=$(cat "$dir"/build/"$sim"/tb/*/result 2> /dev/null || true)
