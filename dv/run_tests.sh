@@ -147,6 +147,8 @@ done
 
 # verilator builds, started first and run beside the other simulator
 # the generated code is large, so it is compiled with little optimization
+# The builds run at low priority because they have no time limit, while a run of the other simulator
+# that waits for the processor can reach its own.
 optimize=${VERILATOR_OPT:--O1}
 make_flags="OPT_SLOW=-O0 OPT_FAST=$optimize OPT_GLOBAL=$optimize"
 if command -v ccache > /dev/null; then
@@ -159,7 +161,7 @@ build_one() {
   local file_list=$1 top=$2 config=$3 dir=$4 defines
   defines=($(config_defines "${config//-/,}"))
   mkdir -p "$dir"
-  verilator --binary --timing --assert -Wno-fatal --x-initial unique -j "$jobs" "${coverage_options[@]}" \
+  nice -n 10 verilator --binary --timing --assert -Wno-fatal --x-initial unique -j "$jobs" "${coverage_options[@]}" \
     --top-module "$top" --Mdir "$dir" -o "V$top" -F "$file_list" "${defines[@]}" \
     -MAKEFLAGS "$make_flags" > "$dir/build.log" 2>&1 < /dev/null ||
     echo "verilator build of $top ($config) failed, see $dir/build.log"
