@@ -35,7 +35,7 @@ if [ "${1:-}" = --run-one ]; then
   status=0
 
   if [ "$sim" = verilator ]; then
-    extra=(+verilator+seed+"$seed")
+    extra=(+verilator+seed+"$seed" +verilator+coverage+file+"$dir/coverage.dat")
     case ",$flags," in *,randinit,*) extra+=(+verilator+rand+reset+2) ;; esac
     if [ -x "$binary" ]; then
       (cd "$dir" && timeout "$limit" "$binary" "${plusargs[@]}" "${extra[@]}") \
@@ -156,6 +156,7 @@ build_one() {
   defines=($(config_defines "${config//-/,}"))
   mkdir -p "$dir"
   verilator --binary --timing --assert -Wno-fatal --x-initial unique -j "$jobs" \
+    --coverage-line --coverage-user \
     --top-module "$top" --Mdir "$dir" -o "V$top" -F "$file_list" "${defines[@]}" \
     -MAKEFLAGS "$make_flags" > "$dir/build.log" 2>&1 < /dev/null ||
     echo "verilator build of $top ($config) failed, see $dir/build.log"
