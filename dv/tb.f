@@ -12,6 +12,7 @@ checkers/chl_replay_chk.sv
 checkers/chl_sb_chk.sv
 checkers/chl_atomic_chk.sv
 checkers/chl_mdp_chk.sv
+checkers/chl_lsq_cover.sv
 tb/tb_rob.sv
 tb/tb_agu.sv
 tb/tb_l1d.sv
