@@ -10,7 +10,7 @@ RAM_MODELS := $(addprefix dv/ram/,$(addsuffix .v,$(RAM_MACROS)))
 VERILATOR := verilator
 SLANG := slang
 FORMATTER := verible-verilog-format
-OPEN_TOOLS := $(VERILATOR) $(SLANG) $(FORMATTER) shuf timeout xargs perl
+OPEN_TOOLS := $(VERILATOR) verilator_coverage $(SLANG) $(FORMATTER) shuf timeout xargs perl
 
 # shipped builds
 LINT_BUILDS := mdp1_coal1 mdp1_coal0 mdp0_coal1 mdp0_coal0 reduced
@@ -31,7 +31,7 @@ TEST_SUITES := \
 	--suite dv/unit/sq/sq.f tb_sq chl_sq dv/unit/sq/tests.txt \
 	--suite dv/unit/atomic/atomic.f tb_atomic chl_atomic dv/unit/atomic/tests.txt
 
-.PHONY: all lint format test elab model mutants tools clean $(addprefix lint-,$(LINT_BUILDS))
+.PHONY: all lint format test coverage elab model mutants tools clean $(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ format:
 
 test:
 	dv/run_tests.sh --jobs $(JOBS) --build $(BUILD)/test $(TEST_SUITES)
+
+# merges the coverage files of the Verilator runs of the top-level list that test has just made
+coverage: test
+	dv/coverage/coverage.pl --build $(BUILD)/test --list dv/tests/tests.txt --out $(BUILD)/coverage
 
 elab:
 	$(call elab_check,$(TOP),$(RTL_LIST),$(BUILD)/elab,$(RAM_MODELS),$(RAM_MACROS))
