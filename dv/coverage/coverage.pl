@@ -69,12 +69,45 @@ printf "%d of %d runs wrote coverage\n", scalar(@dat_files), scalar(@runs);
 
 make_path($out);
 my $merged = "$out/merged.dat";
+my $normalized = "$out/normalized.dat";
 my $info = "$out/merged.info";
-unlink $merged, $info;
+unlink $merged, $normalized, $info;
+
+# The points of one source location are kept apart by instance and by parameter set, which
+# would count a branch once for each build and parameterization. Summing them over the hierarchy
+# makes a point covered when any build or instance reaches it.
+sub normalize {
+  my ($from, $to) = @_;
+  my (%hits, @order);
+  open(my $in, "<", $from) or do { error("cannot read $from"); return };
+  my $head = <$in> // "";
+  error("$from is not a coverage file") unless $head =~ /^# SystemC::Coverage-3/;
+  while (my $line = <$in>) {
+    $line =~ s/\r?\n$//;
+    if ($line =~ /^C '(.*)' (\d+)$/) {
+      my ($fields, $count) = ($1, $2);
+      my @pairs = map { [split /\002/, $_, 2] } grep { length } split /\001/, $fields;
+      my %field = map { $_->[0] => $_->[1] } @pairs;
+      my $type = $field{t} // "";
+      my $key = join "", map { "\001$_->[0]\002" . ($_->[0] eq "page" ? "v_$type" : $_->[1]) }
+        grep { $_->[0] ne "h" } @pairs;
+      push @order, $key unless exists $hits{$key};
+      $hits{$key} += $count;
+    } else {
+      error("$from: cannot parse: $line");
+    }
+  }
+  close($in);
+  open(my $outh, ">", $to) or die "coverage.pl: cannot write $to\n";
+  print $outh "# SystemC::Coverage-3\n";
+  print $outh "C '$_' $hits{$_}\n" for @order;
+  close($outh);
+}
 if (@dat_files) {
   system("verilator_coverage", "--write", $merged, map { $_->[1] } @dat_files) == 0
     or error("verilator_coverage could not merge the coverage files");
-  system("verilator_coverage", "--write-info", $info, $merged) == 0
+  normalize($merged, $normalized);
+  system("verilator_coverage", "--write-info", $info, $normalized) == 0
     or error("verilator_coverage could not write $info");
 }
 
