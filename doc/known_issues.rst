@@ -24,6 +24,8 @@ Weaknesses of the tests
      - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
    * - store data taken from the data port into the SQ head window
      - not reached by any test. It serves a store that commits two cycles after its data transfer, and the testbench's ROB commits no earlier than the cycle after a completion, so no earlier than three cycles after the data. With the port path removed from a copy of the RTL, ``rand_mixed_spec`` (seed 1), ``throughput``, ``fwd_store_buffer`` and ``rand_atomic_spec`` (seed 1) still pass in the team simulator
+   * - generate branches that no shipped build takes
+     - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
    * - ``reset_traffic`` on other seeds
      - on some seeds the load pipe checker compares a response with a request accepted before a reset in mid-traffic, whose response the reset L1D model never sends, so the run ends with an error. The listed seed passes
 
@@ -35,8 +37,10 @@ Checks not run yet
 
    * - Check
      - State
-   * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
+   * - formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
+   * - line and branch coverage and the cover points (``make coverage``)
+     - written, and not yet run over the whole list. No coverage figure or cover point hit has been measured, and none of the new cover points has been seen hit in either simulator. A smoke test with the cover checker bound passes in the simulator. The target is not part of the CI command yet
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
 
@@ -48,5 +52,7 @@ Targets
 
    * - Target
      - State
+   * - line and branch coverage of ``rtl/``, 90% each
+     - not measured. ``make coverage`` fails until a run of the list has left a coverage file for every test line
    * - 400 MHz at the ASAP7 slow corner
      - not measured after layout. ``make synth`` at full size meets the clock in static timing with 43 ps to spare after a 50 ps setup margin, and its estimate of the layout with 1 ps. Results move by up to about 190 ps between runs on paths that a change does not touch, and the worst path (``dp_ld0_rob`` into the link bits of the LQ entries) was at -42 ps in one earlier run of the same logic, so the margin is not settled until layout. No layout has been run

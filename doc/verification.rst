@@ -433,7 +433,242 @@ Measurements
 Cover points
 ------------
 
-The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, a flush that removes every entry, an acquire flush request, an atomic request held, an SC failure, an atomic error answer and a flush while an atomic request is held. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
+Cover points are ``cover property`` statements of the bound checkers. Each point in the tables below must be hit at least once over the top-level list. ``make coverage`` reads their hit counts from the coverage files of the Verilator runs and fails, naming the point, when one is missing or has no hit. The points of the test plan are unlabelled properties of the port checker and are found by a piece of their text (``dv/coverage/cover_points.txt``). The points of the design review cases and of the corner cases of the requirements are labelled properties of ``chl_lsq_cover.sv``, which holds one module for each unit it looks into (``chl_lsq``, ``chl_lq``, ``chl_replay``, ``chl_ldpipe``, ``chl_sq`` and ``chl_mdp``), each bound into that unit.
+
+.. list-table:: Cover points of the test plan (port checker)
+   :header-rows: 1
+
+   * - Point
+     - Condition
+   * - ``two_writebacks``
+     - writebacks on both pipes in one cycle
+   * - ``two_completions``
+     - completions on both ports in one cycle
+   * - ``two_lane_drain``
+     - both store lanes taken in one cycle
+   * - ``lane1_held_lane0_taken``
+     - lane 0 taken while lane 1 is valid and held
+   * - ``both_lanes_lane0_held``
+     - both lanes valid while lane 0 is held
+   * - ``pipe1_refused_beside_pipe0``
+     - an L1D request of pipe 1 refused while pipe 0 requests
+   * - ``dispatch_after_flush``
+     - a group taken in the cycle after a flush
+   * - ``commit_in_flush_cycle``
+     - a commit taken in a flush cycle
+   * - ``commit_two_loads_two_sq_ops``
+     - a commit of two loads and two SQ ops
+   * - ``full_dispatch_group``
+     - a group of two loads and two SQ ops taken
+   * - ``two_load_addresses``
+     - load addresses taken on both ports in one cycle
+   * - ``load_address_refused``
+     - a load address on ``la0`` refused
+   * - ``dispatch_refused``
+     - a group offered while ``dp_ready`` is low
+   * - ``commit_refused``
+     - a commit offered while ``cm_ready`` is low
+   * - ``fill_beside_load_response``
+     - a fill in the cycle of a load response
+   * - ``invalidation``
+     - a coherence transfer (invalidation or eviction)
+   * - ``flush_request_store_load``
+     - a flush request of cause 0
+   * - ``flush_request_load_load``
+     - a flush request of cause 1
+   * - ``flush_request_acquire``
+     - a flush request of cause 2, the acquire request of the plan
+   * - ``request_replaced_by_older``
+     - a held request replaced by an older load
+   * - ``flush_as_request_rises``
+     - a flush at or older than the request in the cycle ``fr_valid`` rises
+   * - ``flush_of_every_entry``
+     - a flush that removes every entry of a non-empty queue
+   * - ``atomic_request_held``
+     - an atomic request held by the L1D
+   * - ``sc_failure``
+     - an SC answered as failed
+   * - ``atomic_error_answer``
+     - an atomic answered with an error
+   * - ``flush_with_atomic_held``
+     - a flush while an atomic request is held
+
+The design review cases that can be seen as a condition of one cycle, or of two cycles in a row, have a point each. The dispatch in a flush cycle and the flush of an SC or AMO at the ROB head are forbidden by the interface, so the port checker asserts them instead. The S1 path length is a timing figure. The store buffer's drain rate is the plan's ``two_lane_drain``, and the store-buffering litmus with ``fence w,r`` of the later review is the first review's case seen from the L1D contract, so both share ``c_acquire_fence_w_r``.
+
+.. list-table:: Cover points of the design review cases (``chl_lsq_cover.sv``)
+   :header-rows: 1
+
+   * - Point
+     - Unit
+     - Condition
+     - Review case
+   * - ``c_load_alloc_at_store_commit``
+     - ``chl_lsq``
+     - a load allocated in a cycle in which an SQ op commits
+     - commit in the allocation cycle
+   * - ``c_resolve_past_sq_forward``
+     - ``chl_lq``
+     - a store-load candidate whose forward source is an older store in the SQ
+     - forward source compared by ROB position
+   * - ``c_resolve_past_sb_forward``
+     - ``chl_lq``
+     - a store-load candidate that forwarded from the store buffer
+     - forward source compared by ROB position
+   * - ``c_data_in_s1``, ``c_data_in_s2``, ``c_data_in_s3``
+     - ``chl_lsq``
+     - the data of the store that a load selected, or is about to wait on, transferred in the load's S1, S2 or S3 cycle
+     - wake-up before the wait is recorded
+   * - ``c_miss_fill_at_s1``, ``c_miss_fill_at_s2``, ``c_miss_fill_at_s3``
+     - ``chl_ldpipe``
+     - a miss answered in S3 whose MSHR was filled in the load's S1, S2 or S3 cycle
+     - wake-up before the wait is recorded
+   * - ``c_no_mshr_fill_at_s1``, ``c_no_mshr_fill_at_s2``, ``c_no_mshr_fill_at_s3``
+     - ``chl_ldpipe``
+     - a no-MSHR miss answered in S3 with a fill in the load's S1, S2 or S3 cycle
+     - wake-up before the wait is recorded
+   * - ``c_load_load_forwarded``
+     - ``chl_lq``
+     - a load-load candidate whose data was forwarded
+     - forwarded loads are marked
+   * - ``c_acquire_fence_w_r``
+     - ``chl_lsq``
+     - an acquire candidate raised by a FENCE with R in its successor set and no R in its predecessor set
+     - store-buffering litmus (both reviews)
+   * - ``c_split_first_line_resolve``
+     - ``chl_lq``
+     - the reverse search finds a line-crossing load through its first line only
+     - split load keeps both halves
+   * - ``c_split_second_pass``
+     - ``chl_lsq``
+     - the second pass of a line-crossing load in S1
+     - line-crossing load in 5 cycles
+   * - ``c_data_wakes_three``
+     - ``chl_replay``
+     - three or more loads linked to one store woken by its data transfer
+     - third linked load
+   * - ``c_fill_wakes_three``
+     - ``chl_replay``
+     - three or more waiting loads woken by one fill
+     - older loads woken by a fill
+   * - ``c_predicted_at_first_search``
+     - ``chl_mdp``
+     - a predicted load held by a store in an S1 two cycles after its allocation
+     - predictor answer before S2
+   * - ``c_lookup_in_write_buffer``
+     - ``chl_mdp``
+     - a lookup answered from the training write buffer
+     - training needs the current sets
+   * - ``c_page_cross_remapped``
+     - ``chl_ldpipe``
+     - a page-crossing load address whose ``ppn2`` is not the next page
+     - page-crossing access
+   * - ``c_sc_remote_write``
+     - ``chl_lsq``
+     - a coherence transfer of the line of an SC whose request is valid
+     - SC against a remote write
+   * - ``c_pred_set_store_younger``
+     - ``chl_mdp``
+     - a predicted load in S1 while a store of its set without an address is outside its mask
+     - stale store-set entry
+   * - ``c_data_wait_ends_by_commit``
+     - ``chl_replay``
+     - a data wait made ready by the load's cleared mask bit while the entry has no data
+     - SQ index reused under a data link
+   * - ``c_acquire_plain_lr``
+     - ``chl_lsq``
+     - an acquire candidate raised by an LR without aq
+     - LR and a younger load of the same address
+   * - ``c_group_store_before_load``
+     - ``chl_lsq``
+     - a load allocated behind an older SQ op of its own group
+     - mask split at the load's own SQ position
+   * - ``c_group_store_before_load_wrap``
+     - ``chl_lsq``
+     - the same, with the load's own SQ position past the index wrap
+     - mask split at the load's own SQ position
+   * - ``c_flush_at_training``
+     - ``chl_lsq``
+     - a flush in the cycle of a training, and a group taken in the next cycle
+     - lookup in the cycle after the training
+   * - ``c_training_two_writes_left``
+     - ``chl_mdp``
+     - a training kept with two writes left in the buffer after the drain
+     - occupancy rule of the write buffer
+   * - ``c_training_dropped``
+     - ``chl_mdp``
+     - a training dropped because the buffer has no room
+     - occupancy rule of the write buffer
+   * - ``c_train_disabled_load``
+     - ``chl_mdp``
+     - a training for a load that has a set and was allocated with MDP_DISABLE set
+     - training with MDP_DISABLE
+   * - ``c_late_candidate_raised``
+     - ``chl_replay``
+     - a flush request raised from a candidate held to A3
+     - line-crossing load meets a store address in S1
+
+.. list-table:: Cover points of corner cases of the requirements (``chl_lsq_cover.sv``)
+   :header-rows: 1
+
+   * - Point
+     - Unit
+     - Condition
+   * - ``c_flush_kills_waited_store``
+     - ``chl_lsq``
+     - a flush that kills a store whose data a waiting load is linked to
+   * - ``c_load_spans_two_stores``
+     - ``chl_sq``
+     - a load in S1 that shares bytes with two or more older stores inside its line, none of which holds all of it
+   * - ``c_flush_across_rob_wrap``
+     - ``chl_lq``
+     - a flush whose ROB position has the other wrap bit than a live load, so the kill compare crosses the wrap
+   * - ``c_store_addr_at_load_s1``
+     - ``chl_lsq``
+     - a store address taken in the S1 cycle of a younger load of the same doubleword
+   * - ``c_invalidation_between_loads``
+     - ``chl_lq``
+     - a load-load check in S2 that finds a younger performed load marked by an invalidation (not an eviction)
+
+The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are also reached by their directed tests, each of which checks that its planned cycle was met.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` over the Verilator runs of the top-level list, and the hits of the cover points above. It depends on ``make test`` and reads what that run left, so the list runs once. Every Verilator test binary is built with ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own run folder. Every shipped build contributes through the test lines whose flags choose it, and the runs of the unit testbenches are not read.
+
+``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``case`` arms, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
+
+.. list-table:: Coverage targets and checks
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - line coverage
+     - at least 90% of the lines of ``rtl/``, after exclusions
+   * - branch coverage
+     - at least 90% of the branch arms of ``rtl/``, after exclusions
+   * - coverage files
+     - every test line of the list has a ``coverage.dat`` in its Verilator run folder
+   * - report
+     - the merged report names every ``rtl/*.v`` file, and every record of it and of the coverage files is parsed
+   * - exclusions
+     - every exclusion matches the text on its line and at least one point, and no excluded point was reached
+   * - cover points
+     - every point of ``dv/coverage/cover_points.txt`` is found in the coverage files and hit at least once
+
+Any failure fails the target, so a missing file, report or record never reads as zero or as a pass. The script prints the figures of each unit and of ``rtl/`` as a whole, and writes the uncovered lines and branches and the runs that hit each cover point into ``build/coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion stands in ``dv/coverage/exclusions.txt`` with the text of its line and the reason the point cannot be reached, and the script applies them. The RTL holds no coverage pragmas. Reachable logic is never excluded: a line or branch that is left uncovered is reached by a new test or removed from the RTL, and only logic that no input sequence reaches is excluded.
+
+The list holds no exclusion yet, because no measurement has named an uncovered point.
+
+Figures
+~~~~~~~
+
+The figures of ``make coverage``, for each unit and for ``rtl/`` as a whole, are not measured yet (:doc:`known_issues`).
 
 Readings of the specification
 -----------------------------

@@ -65,11 +65,11 @@ Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and th
 make lint test elab mutants
 ```
 
-This is the command that CI runs. `make model` runs the protocol models and `make synth` synthesizes the full design; neither is part of CI.
+This is the command that CI runs. `make coverage` runs the list as `make test` does and then measures line and branch coverage and the cover points from the Verilator runs (`make test coverage` runs the list once). `make model` runs the protocol models and `make synth` synthesizes the full design; neither is part of CI.
 
 ## Measured results
 
-The latency and throughput figures are printed by the tests of `make test` with the testbench's L1D model (the test is named beside each), and the clock figure by `make synth`.
+The latency and throughput figures are printed by the tests of `make test` with the testbench's L1D model (the test is named beside each), the coverage figures by `make coverage`, and the clock figure by `make synth`.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
@@ -82,6 +82,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,125 and 1,095 in the two simulators (a replaced request counts for both loads) | `make test`, `mdp_loop` |
+| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | not measured yet (figures by unit in the test plan once measured) | `make coverage` |
 | clock, full size, ASAP7 slow corner | 400 MHz | met in static timing with 43 ps to spare (after a 50 ps setup margin) and with 1 ps in the synthesis estimate of the layout, not measured after layout | `make synth` |
 
 ## Tools
