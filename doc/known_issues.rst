@@ -40,7 +40,7 @@ Checks not run yet
    * - formal proofs, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
    * - line and branch coverage and the cover points (``make coverage``)
-     - written, and not yet run over the whole list. No coverage figure or cover point hit has been measured, and none of the new cover points has been seen hit in either simulator. A smoke test with the cover checker bound passes in the simulator. The target is not part of the CI command yet
+     - written, and not yet run over the whole list. No coverage figure or cover point hit has been measured, and none of the new cover points has been seen hit in either simulator. A smoke test with the cover checker bound passes in the simulator. Verilator elaborates the five shipped builds with it, and no Verilator run with coverage has finished. The target is not part of the CI command yet
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
 
