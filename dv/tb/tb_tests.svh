@@ -1388,26 +1388,120 @@
     run_random(1500);
   endtask
 
-  // reset under traffic
+  // a store whose data comes last commits in the cycle after its earliest completion, while the older
+  // stores commit just ahead of it, so it reaches the head of the SQ in the last cycles before its commit
+  task automatic t_commit_after_data();
+    make_pools(6, 0);
+    all_present();
+    for (int round = 0; round < 9; round++) begin
+      int k = round < 6 ? round : 2 * round - 11;
+      bit with_last = round >= 6;
+      int pairs = with_last ? (k - 1) / 2 : (k + 1) / 2;
+      int olders[$];
+      bit [1:0] size = 2'(urand(0, 3));
+      int n = nbytes(size);
+      bit [PA_W-1:0] a = at(0, 8 * urand(0, 7) + n * urand(0, 8 / n - 1));
+      bit [PA_W-1:0] dw = {a[PA_W-1:3], 3'b000};
+      int x;
+      int ld_sb;
+      int ld_l1;
+      int m;
+      // cm_ready needs four free entries, so older stores committed before the store must leave them
+      if (SB_ENTRIES - (with_last ? k - 1 : k) < 4) continue;
+      wait_idle();
+      commit_limit = gen_seq;
+      for (int i = 0; i < k; i++) olders.push_back(push_store(at(1 + i % 4, 8 * i), SIZE_DOUBLE, urand64()));
+      x = push_store(a, size, urand64());
+      prog[slot(x)].data_hold = 1;
+      ld_sb = push_load(dw, SIZE_DOUBLE, 0);
+      ld_l1 = push_load(dw, SIZE_DOUBLE, 1);
+      hold(ld_sb);
+      hold(ld_l1);
+      foreach (olders[i]) wait_done(olders[i]);
+      wait_sent(x);
+      tick(4);
+
+      // data in cycle M, older commits end in M+2 or share M+3 with the store
+      let_data(x);
+      m = cyc;
+      tick(3 - pairs);
+      commit_limit = x + 1;
+      wait_retired(x, 50);
+      if (prog[slot(x)].t_data != m || prog[slot(x)].t_commit != m + 3)
+        fail($sformatf("setup: round %0d, %s has data in cycle %0d and commits in cycle %0d, expected %0d and %0d",
+                       round, op_state(x), prog[slot(x)].t_data, prog[slot(x)].t_commit, m, m + 3));
+      if (with_last && prog[slot(olders[k-1])].t_commit != m + 3)
+        fail($sformatf("setup: round %0d, the last older store commits in cycle %0d, not with the store", round,
+                       prog[slot(olders[k-1])].t_commit));
+      if (!with_last && k > 0 && prog[slot(olders[k-1])].t_commit != m + 2)
+        fail($sformatf("setup: round %0d, the last older store commits in cycle %0d, not in the cycle before the store",
+                       round, prog[slot(olders[k-1])].t_commit));
+
+      // one load while the store is buffered, one after it has drained
+      let_addr(ld_sb);
+      commit_limit = NEVER;
+      while (prog[slot(x)].t_drain[0] == NEVER) begin
+        if (cyc - m > 100) fail($sformatf("round %0d: %s did not drain", round, op_state(x)));
+        tick();
+      end
+      let_addr(ld_l1);
+      wait_retired(ld_l1);
+      for (int i = 0; i < n; i++) begin
+        int b = int'(a[2:0]) + i;
+        if (prog[slot(ld_sb)].res[8*b+:8] != prog[slot(x)].data[8*i+:8] ||
+            prog[slot(ld_l1)].res[8*b+:8] != prog[slot(x)].data[8*i+:8])
+          fail($sformatf("round %0d: loads of %h return %h and %h, byte %0d of the store is %h", round, dw,
+                         prog[slot(ld_sb)].res, prog[slot(ld_l1)].res, b, prog[slot(x)].data[8*i+:8]));
+      end
+    end
+  endtask
+
+  // reset under traffic, and once with the unit idle
   task automatic t_reset_traffic();
-    for (int r = 0; r < 3; r++) begin
+    for (int r = 0; r < 4; r++) begin
+      int first[4];
+      bit alone = r == 3;
       noisy();
       make_pools(8, 1);
       presence_random();
       pml_flush = 5;
       pml_coh = 10;
-      gen_random = 1;
-      gen_target = st_loads + st_stores + 100000;
-      tick(urand(300, 1500));
+      if (alone) begin
+        run_random(urand(100, 400));
+        pml_coh = 0;
+        wait_idle();
+        tick(urand(1, 20));
+      end else begin
+        gen_random = 1;
+        gen_target = st_loads + st_stores + 100000;
+        tick(urand(300, 1500));
+      end
       @(posedge clk);
       #(urand(0, 1) ? urand(1, 4) : urand(6, 9)) rst_n = 1'b0;
       ctrl_value = 0;
       ctrl_write_cyc = -1;
       repeat (urand(1, 4)) @(posedge clk);
       #1;
+
+      // two loads and two stores for the first group, their addresses and data due one cycle later
+      first[0] = push_load(at(urand(0, 7), 8 * urand(0, 7)), SIZE_DOUBLE, 0);
+      first[1] = push_load(at(urand(0, 7), 8 * urand(0, 7)), SIZE_DOUBLE, 0);
+      first[2] = push_store(at(urand(0, 7), 8 * urand(0, 7)), SIZE_DOUBLE, urand64());
+      first[3] = push_store(at(urand(0, 7), 8 * urand(0, 7)), SIZE_DOUBLE, urand64());
+      foreach (first[i]) begin
+        prog[slot(first[i])].addr_delay = 1;
+        prog[slot(first[i])].data_delay = 1;
+      end
+      prog[slot(first[0])].port = 0;
+      prog[slot(first[1])].port = 1;
       gen_random = 1;
+      gen_target = st_loads + st_stores + 100000;
       coh_force = 1;
       pct_dispatch_idle = 0;
+      pct_agu_idle = 0;
+      group_full = 1;
+      pml_flush = 0;
+      pml_coh = 10;
       reg_req_valid = 1'b1;
       reg_req_write = 1'b0;
       reg_req_addr = REG_BUILD;
@@ -1421,8 +1515,26 @@
       reg_req_valid = 1'b0;
       if (!(prog[slot(0)].disp && prog[slot(0)].t_disp == reset_first_cycle))
         fail($sformatf("dispatch offered in the first cycle after reset (%0d) not taken then", reset_first_cycle));
+      foreach (first[i])
+        if (prog[slot(first[i])].t_disp != reset_first_cycle)
+          fail($sformatf("%s not dispatched in the first cycle after reset (%0d)", op_state(first[i]),
+                         reset_first_cycle));
       if (u_coh.sent_cycle != reset_first_cycle) fail("coherence request in the first cycle after reset not taken");
       if (!reg_rsp_valid) fail("register read in the first cycle after reset not taken");
+
+      // the earliest address and data transfers are in the second cycle
+      tick();
+      for (int i = 0; i < 2; i++)
+        if (prog[slot(first[i])].t_addr != reset_first_cycle + 1 || prog[slot(first[i])].addr_pipe != i)
+          fail($sformatf("address of %s not taken on la%0d in the second cycle after reset (%0d)",
+                         op_state(first[i]), i, reset_first_cycle + 1));
+      if (prog[slot(first[2])].t_addr != reset_first_cycle + 1 && prog[slot(first[3])].t_addr != reset_first_cycle + 1)
+        fail($sformatf("no store address taken in the second cycle after reset (%0d)", reset_first_cycle + 1));
+      if (prog[slot(first[2])].t_data != reset_first_cycle + 1 && prog[slot(first[3])].t_data != reset_first_cycle + 1)
+        fail($sformatf("no store data taken in the second cycle after reset (%0d)", reset_first_cycle + 1));
+      group_full = 0;
+      pml_flush = 5;
+      pct_agu_idle = urand(0, 20);
       reg_write(REG_CTRL, ctrl_mode());
       run_random(1500);
       end_checks();
@@ -2212,7 +2324,8 @@
     if (n > 6 && name.substr(0, 5) == "spike_") return 1;
     case (name)
       "throughput", "flush_linked_store", "meet_store_addr", "latency_flush_request", "review_forward_source",
-          "review_forward_marked", "review_split_load", "order_invalidate", "latency_line_crossing", "page_crossing":
+          "review_forward_marked", "review_split_load", "order_invalidate", "latency_line_crossing", "page_crossing",
+          "commit_after_data":
         return 1;
       default: return 0;
     endcase
@@ -2267,6 +2380,7 @@
       "drain_two_lanes": t_drain_lanes();
       "rob_wrap": t_rob_wrap();
       "reset_traffic": t_reset_traffic();
+      "commit_after_data": t_commit_after_data();
       "regs": t_regs();
       "line_crossing": t_line_crossing();
       "exceptions": t_exceptions();
