@@ -380,8 +380,17 @@ module chl_ldpipe_chk (
     last_fwd_valid <= lp_s2_fwd_valid;
     last_fwd_sb <= lp_s2_fwd_sb;
     last_fwd_rob <= lp_s2_fwd_rob;
-    accepted_1 <= l1_accept;
-    accepted_2 <= accepted_1;
+  end
+
+  // the l1d model drops the responses of requests taken before a reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_1 <= 1'b0;
+      accepted_2 <= 1'b0;
+    end else begin
+      accepted_1 <= l1_accept;
+      accepted_2 <= accepted_1;
+    end
   end
 
   // s3 data of a pass that hit in the l1d, and the first half held for its second pass
@@ -421,9 +430,14 @@ module chl_ldpipe_chk (
   reg  [FILL_TAGS-1:0] fills_s3;
   wire [FILL_TAGS-1:0] fills_seen = fills_s3 | fill_now;
 
-  always @(posedge clk) begin
-    fills_s2 <= fill_now;
-    fills_s3 <= fills_s2 | fill_now;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fills_s2 <= '0;
+      fills_s3 <= '0;
+    end else begin
+      fills_s2 <= fill_now;
+      fills_s3 <= fills_s2 | fill_now;
+    end
   end
 
   // reset values
