@@ -23,9 +23,7 @@ Weaknesses of the tests
    * - the coalescing barrier of an LR, SC or AMO
      - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
    * - store data taken from the data port into the SQ head window
-     - not reached by any test. It serves a store that commits two cycles after its data transfer, and the testbench's ROB commits no earlier than the cycle after a completion, so no earlier than three cycles after the data. With the port path removed from a copy of the RTL, ``rand_mixed_spec`` (seed 1), ``throughput``, ``fwd_store_buffer`` and ``rand_atomic_spec`` (seed 1) still pass in the team simulator
-   * - ``reset_traffic`` on other seeds
-     - on some seeds the load pipe checker compares a response with a request accepted before a reset in mid-traffic, whose response the reset L1D model never sends, so the run ends with an error. The listed seed passes
+     - not reachable at the ports. It serves a store committed two cycles after its data transfer, which is the earliest cycle in which its completion can be output, and the interface lets the ROB commit an SQ op only after its completion (Interface, SQ completion). ``commit_after_data`` commits a store in the cycle after its earliest completion, three cycles after its data, just as it reaches the SQ head, so its copy in the head window is taken from the entry. Should the interface allow a commit in the cycle of the completion, the testbench's ROB and the port checker must allow it too
 
 Checks not run yet
 ------------------

@@ -38,7 +38,7 @@ Testbench
      - none
      - bound into ``chl_lsq``, holds a shadow of both queues built from the port transfers and asserts the port rules
 
-The models share their state through the package ``tb_pkg``. Monitors sample at the rising edge of ``clk`` and drivers change their inputs at the falling edge, so a value sampled at an edge is the value of the cycle that edge ends. ``tb_pkg::cyc`` numbers the cycles. Reset is asserted between edges and released one time unit after a rising edge, as the output of a reset synchronizer would be. Each test seeds the random generator once from ``+SEED`` with ``$urandom(seed)``.
+The models share their state through the package ``tb_pkg``. Monitors sample at the rising edge of ``clk`` and drivers change their inputs at the falling edge, so a value sampled at an edge is the value of the cycle that edge ends. ``tb_pkg::cyc`` numbers the cycles. Reset is asserted between edges and released one time unit after a rising edge, as the output of a reset synchronizer would be. At reset every model and bound checker drops the requests it holds outstanding, as the unit does, and the L1D model sends no response, fill or atomic answer for requests taken before it. Each test seeds the random generator once from ``+SEED`` with ``$urandom(seed)``.
 
 Programs
 ~~~~~~~~
@@ -259,7 +259,9 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
    * - ``regs``
      - reset values, BUILD, writes and reads of CTRL, MDP_CLEAR and every counter, unmapped offsets, then LOADS, STORES and FORWARDS after five forwarded loads, LOADS wrapping from 0xFFFF_FFFF, and one replay of each kind (REPLAY_MISS, REPLAY_ADDR, REPLAY_DATA and REPLAY_BANK exactly 1, REPLAY_OVERLAP 1 or 2), with both flush counters 0
    * - ``reset_traffic``
-     - three times, reset asserted at a random point of a cycle in the middle of random traffic with misses, flushes and invalidations. In the first cycle after reset a dispatch group, an invalidation and a register read are offered and must be taken, and a new program runs to its end checks
+     - three times, reset asserted at a random point of a cycle in the middle of random traffic with misses, flushes and invalidations, and a fourth time with every op committed and the store buffer drained. In the first cycle after reset a group of two loads and two stores, an invalidation and a register read are offered and must be taken. Both load addresses (on ``la0`` and ``la1``), a store address and store data are offered in the second cycle, the first in which the interface allows them, and must be taken then. A new program then runs to its end checks
+   * - ``commit_after_data``
+     - a store of random size gets its address, then its data in cycle M, and the ROB commits it in M+3, the cycle after its earliest completion. Up to five older stores commit in the cycles just before it, or the last of them with it, so that the store reaches the SQ head only then. Rounds whose older commits would leave fewer than four store buffer entries free are skipped (all but two in the reduced build). The commit must fall in M+3, and a doubleword load sent after the commit and another sent after the drain must return the store's bytes
 
 ``line_crossing`` replaces ``line_crossing_exception``, which expected line-crossing accesses to complete with an address-misaligned exception. The specification now executes them as two halves, so that expectation no longer holds.
 
