@@ -22,12 +22,8 @@ Weaknesses of the tests
      - reached only by the random coalescing tests, not by a directed round
    * - the coalescing barrier of an LR, SC or AMO
      - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
-   * - store data taken from the data port into the SQ head window
-     - not reached by any test. It serves a store that commits two cycles after its data transfer, and the testbench's ROB commits no earlier than the cycle after a completion, so no earlier than three cycles after the data. With the port path removed from a copy of the RTL, ``rand_mixed_spec`` (seed 1), ``throughput``, ``fwd_store_buffer`` and ``rand_atomic_spec`` (seed 1) still pass in the team simulator
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
-   * - ``reset_traffic`` on other seeds
-     - on some seeds the load pipe checker compares a response with a request accepted before a reset in mid-traffic, whose response the reset L1D model never sends, so the run ends with an error. The listed seed passes
 
 Checks not run yet
 ------------------
