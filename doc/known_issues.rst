@@ -16,8 +16,8 @@ Weaknesses of the tests
 
    * - Weakness
      - State
-   * - a predictor lookup that misses the training of the previous cycle
-     - caught by the bound predictor checker (``a_lookup_sees_training``), not by a port-level test. ``mdp_redispatch`` also passes on a design with that fault, because the testbench's ROB rarely dispatches the flushed pair again in the cycle after the request
+   * - the drop rule of the predictor's write buffer
+     - no port-level test makes trainings in consecutive cycles on purpose. ``mdp_redispatch`` tests the lookup 1 to 4 cycles after a single training, and the random predictor tests reach the rest at random
    * - coalescing rounds in which an older entry of the merge target drains in the commit cycle
      - reached only by the random coalescing tests, not by a directed round
    * - the coalescing barrier of an LR, SC or AMO

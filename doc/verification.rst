@@ -347,7 +347,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
    * - ``mdp_loop``
      - 3,000 iterations with MDP_DISABLE set, which must make at least 500 violations per 1,000 iterations after the first 1,000 and leave PRED_WAIT unchanged. Then, from reset and with the predictor, 21,000 iterations, which must make fewer than 20 violations after the first 1,000 (target 4). The run stops at the 20th. PRED_WAIT must be at least the number of retired loads whose address came before their store's address, and FLUSH_STORE_LOAD must equal the number of store-load requests seen. Without the predictor only the first part runs, with CTRL at its reset value
    * - ``mdp_redispatch``
-     - 300 iterations from reset in full dispatch groups. At least two younger ops must be in flight when the first violation is requested, and no load dispatched after that request may be named by another store-load request
+     - 300 iterations from reset in full dispatch groups. At least two younger ops must be in flight when the first violation is requested, and no load dispatched after that request may be named by another store-load request. Then twelve rounds of four iterations, each round with a new store and load PC, whose table indices are 32 + 2r and 33 + 2r at both table sizes. The later stores of a round get their addresses 20 cycles after dispatch, so the first request (cycle T) names iteration 0, and the ROB flushes in T. The flushed load and the store and load of the next iteration must be dispatched again in one group in T+1 (six rounds), T+2, T+3 or T+4 (two rounds each), and no load of the round dispatched after T may be named by a store-load request
    * - ``mdp_addr_next``
      - after learning, a store of the set and then a load of the pair with its address in the cycle after its dispatch, alternating the pipes. When the store address is already known the load must write back 4 cycles after its address, whether the store covers it or lies in the next doubleword, and PRED_WAIT must stay. When the store address is held the load must not write back for 20 cycles, must write back 6 or 7 cycles after the store address, and PRED_WAIT must rise by 1
    * - ``mdp_clear``

@@ -18,6 +18,9 @@
   int loop_hits_from;
   int loop_late_hits;
   int loop_pushed;
+  int loop_first_seq;
+  bit [63:0] loop_pc_store = MDP_PC_STORE;
+  bit [63:0] loop_pc_load = MDP_PC_LOAD;
 
   function automatic bit [PA_W-1:0] loop_addr(int iteration);
     return at((iteration / 8) % 4, 8 * (iteration % 8));
@@ -28,10 +31,10 @@
     bit [1:0] size = 2'(urand(0, 3));
     int st = push_store(a, SIZE_DOUBLE, urand64());
     int ld = push_load(a + PA_W'(nbytes(size) * urand(0, 8 / nbytes(size) - 1)), size, 1'($urandom));
-    prog[slot(st)].pc = MDP_PC_STORE;
+    prog[slot(st)].pc = loop_pc_store;
     prog[slot(st)].addr_delay = LOOP_STORE_DELAY;
     prog[slot(st)].data_delay = urand(1, 3);
-    prog[slot(ld)].pc = MDP_PC_LOAD;
+    prog[slot(ld)].pc = loop_pc_load;
     prog[slot(ld)].addr_delay = 1;
   endfunction
 
@@ -48,6 +51,7 @@
       if (iteration < 0) return;
       if (loop_first_request < 0) begin
         loop_first_request = r.cyc;
+        loop_first_seq = s;
         // the ROB may have flushed in this cycle already, so count from the highest dispatch
         loop_killed_at_first = disp_high - s - 1;
       end else if (prog[slot(s)].t_disp > loop_first_request) begin
@@ -76,8 +80,7 @@
     end
   endfunction
 
-  task automatic run_loop(int iterations, int max_hits = NEVER, int hits_from = 0);
-    int t0 = cyc;
+  function automatic void loop_start(int iterations, int hits_from = 0);
     loop_first = gen_seq;
     loop_count = iterations;
     loop_hit = new[iterations];
@@ -91,6 +94,12 @@
     loop_hits_from = hits_from;
     loop_late_hits = 0;
     loop_pushed = 0;
+    loop_first_seq = -1;
+  endfunction
+
+  task automatic run_loop(int iterations, int max_hits = NEVER, int hits_from = 0);
+    int t0 = cyc;
+    loop_start(iterations, hits_from);
     if (budget < cyc + 40 * iterations + 20000) budget = cyc + 40 * iterations + 20000;
     while (loop_pushed < iterations || !program_idle()) begin
       while (loop_pushed < iterations && gen_seq - disp_seq < 8) begin
@@ -230,6 +239,80 @@
     if (loop_redispatched_hits > 0)
       fail($sformatf("load of iteration %0d, dispatched after the first store-load flush request, violated again",
                      loop_redispatched_first));
+    redispatch_rounds();
+  endtask
+
+  // Each round takes a new pair, whose first violation is flushed in the cycle of its request (T). The
+  // flushed load and the store and load of the next iteration are dispatched again in one group in T+1+gap,
+  // so the lookup of T+1 must see the training that enters the write buffer at the end of that cycle.
+  task automatic redispatch_rounds();
+    int met[4] = '{default: 0};
+    fr_delay_max = 0;
+    for (int round = 0; round < 12; round++) begin
+      int gap = round < 6 ? 0 : (round - 6) / 2 + 1;
+      int t0 = cyc;
+      int request;
+      int victim;
+      int flushed;
+      int again;
+      int redone;
+      bit planned;
+
+      // table index 32 + 2 * round for the store and one more for the load, at both table sizes
+      loop_pc_store = 64'h8000_0000 | (64'(32 + 2 * round) << 1);
+      loop_pc_load = 64'h8000_0000 | (64'(33 + 2 * round) << 1);
+      loop_start(4);
+      for (int i = 0; i < 4; i++) push_iteration(i);
+      loop_pushed = 4;
+
+      // the later stores come late enough to be flushed before their addresses, so the first
+      // request names iteration 0
+      for (int i = 1; i < 4; i++) prog[slot(loop_first + 2 * i)].addr_delay = 2 * LOOP_STORE_DELAY;
+      while (loop_first_request < 0) begin
+        tick();
+        loop_scan();
+        if (cyc - t0 > 500) fail($sformatf("setup: round %0d made no violation", round));
+      end
+      request = loop_first_request;
+      victim = loop_first_seq;
+      flushed = last_flush_cyc;
+      if (gap > 0) begin
+        disp_limit = disp_seq;
+        tick(gap);
+        disp_limit = NEVER;
+      end
+
+      // the group is recorded before a later flush can dispatch it once more
+      again = request + 1 + gap;
+      while (!prog[slot(victim)].disp && cyc - t0 < 2000) begin
+        tick();
+        loop_scan();
+      end
+      planned = flushed == request && victim + 2 < loop_first + 2 * loop_count;
+      for (int s = victim; s <= victim + 2 && planned; s++) planned = prog[slot(s)].t_disp == again;
+      redone = prog[slot(victim)].t_disp - request;
+      while (!program_idle()) begin
+        tick();
+        loop_scan();
+        if (cyc - t0 > 2000) fail($sformatf("round %0d did not finish", round));
+      end
+      tick(2);
+      loop_scan();
+
+      $display("redispatch: round %0d, request in cycle %0d, flushed pair dispatched again in T+%0d%s, %0d violations after the request",
+               round, request, redone, planned ? "" : " (not as planned)", loop_redispatched_hits);
+      if (!planned)
+        fail($sformatf("setup: round %0d, the load flushed in cycle %0d and the pair after it were not dispatched again together in T+%0d",
+                       round, request, 1 + gap));
+      met[gap]++;
+      if (loop_redispatched_hits > 0)
+        fail($sformatf("round %0d: load of iteration %0d, dispatched again %0d cycles after the store-load request of its pair, violated",
+                       round, loop_redispatched_first, 1 + gap));
+    end
+    loop_pc_store = MDP_PC_STORE;
+    loop_pc_load = MDP_PC_LOAD;
+    $display("redispatch: rounds dispatched again in T+1, T+2, T+3, T+4: %0d %0d %0d %0d", met[0], met[1], met[2],
+             met[3]);
   endtask
 
   // a trained pair, with the predicted load's address in the cycle after dispatch
