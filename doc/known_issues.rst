@@ -18,8 +18,6 @@ Weaknesses of the tests
      - State
    * - the drop rule of the predictor's write buffer
      - no port-level test makes trainings in consecutive cycles on purpose. ``mdp_redispatch`` tests the lookup 1 to 4 cycles after a single training, and the random predictor tests reach the rest at random
-   * - coalescing rounds in which an older entry of the merge target drains in the commit cycle
-     - reached only by the random coalescing tests, not by a directed round
    * - the coalescing barrier of an LR, SC or AMO
      - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
    * - store data taken from the data port into the SQ head window

@@ -248,6 +248,8 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - COALESCE_DISABLE is written in the commit cycle of the first or of the second of two word stores of one doubleword committed back to back behind four filler entries, turning merging on or off. A write in the first commit's cycle decides the second store, and one in the second commit's cycle does not. Then 3,000 random ops on two lines run while the bit is written with a random value every 20 to 120 cycles
    * - ``coalesce_forward``
      - two stores of one doubleword (two words, or a doubleword and a halfword inside it) merge behind four filler entries on the held lanes. Every load inside the doubleword, of each size and alignment, on either pipe, must forward from the merged entry in 4 cycles
+   * - ``coalesce_drain_commit``
+     - with four filler entries on held lanes, a word store makes the target entry, and a word or halfword store of its doubleword, or that store and a byte store in the same cycle, then commits in cycle N. The lanes are opened for one cycle, on lane 0 alone or on both. Six rounds open them in N, so that one or two older entries of the target drain in the commit cycle and the merge must be taken, three in N-1, where it must be refused, and three in N+1, where it must be taken. Each round checks the cycles of its commit and its drains, and the test prints how many rounds drained in the commit cycle and fails when none did. The lane transfers must match the entries
    * - ``page_crossing``
      - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``
@@ -366,7 +368,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
 Builds
 ~~~~~~
 
-The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
+The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. ``coalesce_drain_commit`` needs room for four older entries and a target, so it runs only at full size with coalescing. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
 
 Reference-simulator traces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,7 +1,8 @@
   function automatic bit sb_test_owns(string name);
     case (name)
       "flush_crossing_source", "flush_cancel_candidate", "flush_wait_s3", "coalesce_pair", "coalesce_draining",
-          "coalesce_barrier", "coalesce_toggle", "coalesce_forward", "rand_coalesce_spec", "rand_coalesce_dense_spec":
+          "coalesce_barrier", "coalesce_toggle", "coalesce_forward", "coalesce_drain_commit", "rand_coalesce_spec",
+          "rand_coalesce_dense_spec":
         return 1;
       default: return 0;
     endcase
@@ -21,6 +22,7 @@
       "coalesce_barrier": t_coalesce_barrier();
       "coalesce_toggle": t_coalesce_toggle();
       "coalesce_forward": t_coalesce_forward();
+      "coalesce_drain_commit": t_coalesce_drain_commit();
       "rand_coalesce_spec": t_rand_coalesce(0);
       "rand_coalesce_dense_spec": t_rand_coalesce(1);
       default: fail($sformatf("unknown test %s", name));
@@ -538,6 +540,102 @@
       wait_idle();
     end
     $display("coalesce: %0d loads forwarded from merged entries in 4 cycles", fast);
+  endtask
+
+  // Older entries of the merge target E drain on one lane or both in the cycle N of the commit (offset 0),
+  // in N-1 or in N+1. E has four older entries at the start of the commit cycle only when none drained before N.
+  task automatic t_coalesce_drain_commit();
+    string place[3] = '{"the cycle before", "the commit cycle", "the cycle after"};
+    int met = 0;
+    if (!SB_COALESCE || SB_ENTRIES < SB_MERGE_OLDER + 4)
+      fail($sformatf("%s needs a build with coalescing and room for merges", test_name));
+    make_pools(5, 0);
+    all_present();
+    coalesce_write(1);
+    for (int round = 0; round < 12; round++) begin
+      int offset = round < 6 ? 0 : round < 9 ? -1 : 1;
+      int lanes = round % 2 + 1;
+      int count = round % 3 == 2 ? 2 : 1;
+      bit take = offset >= 0;
+      bit [PA_W-1:0] base = at(0, 8 * (round % 8));
+      int a;
+      int stores[$];
+      int last;
+      int merges_start;
+      int refused_start;
+      int commit_cyc;
+      int drain_cyc;
+      int drains;
+      bit planned;
+
+      commit_limit = gen_seq;
+      fill_lanes();
+      a = push_store(base, SIZE_WORD, urand64());
+      if (round % 2 == 0) stores.push_back(push_store(base + 4, SIZE_WORD, urand64()));
+      else stores.push_back(push_store(base + 2, SIZE_HALF, urand64()));
+      if (count == 2) stores.push_back(push_store(base + 7, SIZE_BYTE, urand64()));
+      last = stores[$];
+      wait_done(a);
+      foreach (stores[i]) wait_done(stores[i]);
+      commit_through(a);
+      tick(3);
+      merges_start = st_merges;
+      refused_start = st_merges_refused;
+
+      // lanes opened for exactly one cycle
+      if (offset < 0) begin
+        lane_hold = 0;
+        lane1_hold = lanes == 1;
+        tick();
+        drain_cyc = cyc - 1;
+        drains = u_rob.drained_now;
+        lane_hold = 1;
+        lane1_hold = 0;
+        commit_limit = last + 1;
+        tick();
+        commit_cyc = cyc - 1;
+      end else if (offset == 0) begin
+        lane_hold = 0;
+        lane1_hold = lanes == 1;
+        commit_limit = last + 1;
+        tick();
+        drain_cyc = cyc - 1;
+        commit_cyc = cyc - 1;
+        drains = u_rob.drained_now;
+        lane_hold = 1;
+        lane1_hold = 0;
+      end else begin
+        commit_limit = last + 1;
+        tick();
+        commit_cyc = cyc - 1;
+        lane_hold = 0;
+        lane1_hold = lanes == 1;
+        tick();
+        drain_cyc = cyc - 1;
+        drains = u_rob.drained_now;
+        lane_hold = 1;
+        lane1_hold = 0;
+      end
+      planned = drains == lanes && drain_cyc - commit_cyc == offset;
+      foreach (stores[i]) if (prog[slot(stores[i])].t_commit != commit_cyc) planned = 0;
+      if (planned && offset == 0) met++;
+      $display("coalesce: %0d store%s committed with %0d of the four older entries draining in %s%s, %0d merges",
+               count, count > 1 ? "s" : "", lanes, place[offset+1], planned ? "" : " (not as planned)",
+               st_merges - merges_start);
+
+      // the reference follows the plan only when the plan was met, and the drain stream checks the unit
+      if (planned) begin
+        expect_entries(SB_MERGE_OLDER - lanes + 1 + (take ? 0 : count), merges_start, take ? count : 0,
+                       $sformatf("drain in %s", place[offset+1]));
+        if (!take && st_merges_refused == refused_start) fail("setup: no merge refused after the early drain");
+      end
+      tick(3);
+      lane_hold = 0;
+      commit_limit = NEVER;
+      wait_idle();
+    end
+    $display("coalesce: %0d of 6 rounds drained an older entry in the commit cycle", met);
+    if (met == 0) fail("no round drained an older entry of the merge target in the commit cycle");
   endtask
 
   task automatic t_rand_coalesce(int level);
