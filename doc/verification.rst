@@ -165,7 +165,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. The coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
+Every test resets the unit, sets CTRL for its mode, runs, waits until every op has committed and every store has drained, and then runs the end checks above. The speculative random tests (``rand_*_spec``) and the traces (``spike_*``) leave CTRL at its reset value, so they run in the shipped configuration with merging on. The same name with the suffix ``_nocoal`` (for example ``rand_mixed_spec_nocoal``) runs the test with COALESCE_DISABLE set. Every other test writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), and the coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -284,6 +284,8 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - 4,000 non-aliasing ops with every access hitting
    * - ``rand_*_spec``
      - the same programs in speculative mode. Except ``rand_nonalias_spec`` they add the page-boundary lines and late store addresses, and except ``rand_basic_spec`` and ``rand_nonalias_spec`` two remote lines that take 15% of the loads
+   * - ``*_nocoal``
+     - the test before the suffix with COALESCE_DISABLE set, so that the same programs also run with merging off
    * - ``rand_coalesce_spec``
      - ``rand_mixed_spec`` with merging on. At least one merge must occur
    * - ``rand_coalesce_dense_spec``
@@ -435,7 +437,7 @@ Measurements
 Cover points
 ------------
 
-The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, a flush that removes every entry, an acquire flush request, an atomic request held, an SC failure, an atomic error answer and a flush while an atomic request is held. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
+The port checker covers two writebacks in one cycle, two completions in one cycle, a two-lane drain, lane 1 held while lane 0 is taken, a pipe 1 refusal while pipe 0 requests, a dispatch taken in the cycle after a flush, a commit in a flush cycle, a commit of two loads and two SQ ops, a full dispatch group, both load addresses in one cycle, a load address refused, a dispatch refused, a commit refused, a fill beside a load response, an invalidation, a flush request of each cause, a request replaced by an older one, a flush in the cycle a request rises, a flush that removes every entry, an acquire flush request, an atomic request held, an SC failure, an atomic error answer and a flush while an atomic request is held. The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads, store buffer merges and refused merges, and whether merging was on at the start. The collisions of the design review are reached by their directed tests, each of which checks that its planned cycle was met.
 
 Readings of the specification
 -----------------------------

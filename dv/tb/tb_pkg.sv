@@ -110,6 +110,7 @@ package tb_pkg;
   // control register as last written
   bit [31:0] ctrl_value;
   int ctrl_write_cyc = -1;
+  bit coalesce_on = 0;
 
   // l1d
   bit all_hit = 0;

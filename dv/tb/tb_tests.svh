@@ -135,15 +135,15 @@
     req_log_on = 0;
   endfunction
 
-  // coalescing off keeps the drain stream exact
   function automatic bit [31:0] ctrl_mode();
-    return (32'(conservative) << CTRL_CONSERVATIVE_BIT) | (1 << CTRL_COALESCE_DISABLE_BIT);
+    return (32'(conservative) << CTRL_CONSERVATIVE_BIT) | (32'(!coalesce_on) << CTRL_COALESCE_DISABLE_BIT);
   endfunction
 
+  // a mode equal to the reset value is not written, so the unit runs as it comes out of reset
   task automatic start();
     quiet();
     do_reset();
-    reg_write(REG_CTRL, ctrl_mode());
+    if (ctrl_mode() != 0) reg_write(REG_CTRL, ctrl_mode());
   endtask
 
   function automatic bit [PA_W-1:0] at(int line, int offset);
@@ -284,6 +284,8 @@
              st_loads, st_stores, st_exc, st_flush, st_flush_head, st_flush_request, st_coh);
     $display("stats: l1d refusals %0d no-mshr %0d errors %0d, drain pairs %0d, lane 1 held %0d, two writebacks %0d",
              st_conflicts, st_nomshr, st_errors, st_drain_pairs, st_lane1_held, st_wb_both);
+    $display("stats: store buffer merges %0d, refused %0d, merging %s at the start", st_merges, st_merges_refused,
+             coalesce_on ? "on" : "off");
     $display("stats: loads checked at 4 cycles: %0d l1d hits, %0d full forwards", st_fast_hit, st_fast_fwd);
     $display("stats: flush requests %0d store-load %0d load-load, remote writes %0d, remote loads %0d, late store checks %0d",
              st_fr[0], st_fr[1], st_remote_writes, st_remote_loads, st_late_checks);
@@ -2218,13 +2220,27 @@
     endcase
   endfunction
 
+  // the speculative random tests and the traces run with merging on, as CTRL comes out of reset
+  function automatic bit coalesce_by_name(string name);
+    int n = name.len();
+    if (n > 10 && name.substr(0, 4) == "rand_" && name.substr(n - 5, n - 1) == "_spec") return 1;
+    if (n > 6 && name.substr(0, 5) == "spike_") return 1;
+    return 0;
+  endfunction
+
   task automatic run_test();
     bit counts = test_name != "regs";
     int mode;
-    conservative = !speculative_by_name(test_name);
-    if (atomic_test_owns(test_name)) conservative = !atomic_test_speculative(test_name);
-    if (mdp_test_owns(test_name)) conservative = !mdp_test_speculative(test_name);
-    if (sb_test_owns(test_name)) conservative = !sb_test_speculative(test_name);
+    int n = test_name.len();
+    string base = test_name;
+
+    // name_nocoal runs test name with COALESCE_DISABLE set
+    if (n > 7 && test_name.substr(n - 7, n - 1) == "_nocoal") base = test_name.substr(0, n - 8);
+    coalesce_on = base == test_name && coalesce_by_name(base);
+    conservative = !speculative_by_name(base);
+    if (atomic_test_owns(base)) conservative = !atomic_test_speculative(base);
+    if (mdp_test_owns(base)) conservative = !mdp_test_speculative(base);
+    if (sb_test_owns(base)) conservative = !sb_test_speculative(base);
     if ($value$plusargs("CONSERVATIVE=%d", mode)) conservative = mode != 0;
     else if ($test$plusargs("CONSERVATIVE")) conservative = 1;
     if (counts) start();
@@ -2232,7 +2248,7 @@
       quiet();
       do_reset();
     end
-    case (test_name)
+    case (base)
       "smoke": t_smoke();
       "rand_basic": t_rand(0);
       "rand_mixed": t_rand(1);
@@ -2286,11 +2302,11 @@
       "review_split_load": t_split_load();
       "order_invalidate": t_order_inval();
       "page_crossing": t_page_crossing();
-      "spike_list", "spike_memmove", "spike_mixed", "spike_recurse": t_spike(test_name.substr(6, test_name.len() - 1));
+      "spike_list", "spike_memmove", "spike_mixed", "spike_recurse": t_spike(base.substr(6, base.len() - 1));
       default:
-        if (atomic_test_owns(test_name)) run_atomic_test(test_name);
-        else if (mdp_test_owns(test_name)) run_mdp_test(test_name);
-        else if (sb_test_owns(test_name)) run_sb_test(test_name);
+        if (atomic_test_owns(base)) run_atomic_test(base);
+        else if (mdp_test_owns(base)) run_mdp_test(base);
+        else if (sb_test_owns(base)) run_sb_test(base);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks(counts, 1);
