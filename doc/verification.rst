@@ -122,7 +122,7 @@ Checks
    * - flush request
      - cause 0 or 1, and cause 2 only once an op that runs the acquire check has been dispatched since reset
    * - conservative mode
-     - no store-load flush request for a load that entered S1 after CONSERVATIVE was written as 1
+     - no store-load flush request for a load whose first S1, the cycle after its address, was in a cycle in which CONSERVATIVE was 1. A write in cycle W applies from W+1, and a load that waits keeps its wait when the bit is cleared
    * - counters
      - LOADS and STORES equal the loads and stores committed since reset. LR, SC, AMOs and fences count in neither
    * - empty queues
@@ -165,7 +165,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, sets CTRL for its mode, runs, waits until every op has committed and every store has drained, and then runs the end checks above. The speculative random tests (``rand_*_spec``) and the traces (``spike_*``) leave CTRL at its reset value, so they run in the shipped configuration with merging on. The same name with the suffix ``_nocoal`` (for example ``rand_mixed_spec_nocoal``) runs the test with COALESCE_DISABLE set. Every other test writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), and the coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
+Every test resets the unit, sets CTRL for its mode, runs, waits until every op has committed and every store has drained, and then runs the end checks above. The speculative random tests (``rand_*_spec``), the traces (``spike_*``) and ``ctrl_traffic`` leave CTRL at its reset value, so they run in the shipped configuration with merging on. The same name with the suffix ``_nocoal`` (for example ``rand_mixed_spec_nocoal``) runs the test with COALESCE_DISABLE set. Every other test writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), and the coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -286,6 +286,8 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
      - the same programs in speculative mode. Except ``rand_nonalias_spec`` they add the page-boundary lines and late store addresses, and except ``rand_basic_spec`` and ``rand_nonalias_spec`` two remote lines that take 15% of the loads
    * - ``*_nocoal``
      - the test before the suffix with COALESCE_DISABLE set, so that the same programs also run with merging off
+   * - ``ctrl_traffic``
+     - 4,000 random ops from reset on 2 to 4 lines and the page-boundary lines, 55% stores, 10% misaligned and 0.8% line-crossing accesses, 30% late store addresses, flushes in 0.6% of cycles, invalidations, lane 0 stalled in 30 to 70% of cycles, PCs from a pool of eight and MDP_CLEAR at 500 to 3,000. CTRL is written every 10 to 150 cycles, or in the next cycle in 15% of the writes, and each of CONSERVATIVE, MDP_DISABLE and COALESCE_DISABLE flips at a write with a chance of 40%, and at least 5 times in the run. The scoreboard follows each write from the cycle after it, for merges and for the conservative check. A load whose first S1 was in conservative mode must also write back no earlier than 4 cycles after the last older store address that it did not have at that S1. Once every load allocated before a write that sets MDP_DISABLE has left, PRED_WAIT is read, and it must read the same just before the write that clears the bit. At the end the run must show loads held in conservative mode and store-load requests, with the predictor PRED_WAIT above 0 and at least one such window (without it PRED_WAIT at 0), and where merges are possible at least one merge
    * - ``rand_coalesce_spec``
      - ``rand_mixed_spec`` with merging on. At least one merge must occur
    * - ``rand_coalesce_dense_spec``
@@ -370,7 +372,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
 Builds
 ~~~~~~
 
-The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. ``coalesce_drain_commit`` needs room for four older entries and a target, so it runs only at full size with coalescing. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
+The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. ``ctrl_traffic`` runs in all five builds. ``coalesce_drain_commit`` needs room for four older entries and a target, so it runs only at full size with coalescing. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
 
 Reference-simulator traces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -457,21 +459,9 @@ The testbench takes these readings where the specification leaves room.
 - LOADS and STORES count only loads and stores, not LR, SC, AMOs or fences.
 - A predicted load whose store address is transferred in cycle A is picked in A+1 or A+2, so it writes back in A+6 or A+7.
 - A store-load request that an older one replaces still counts as a violation of the load it named.
+- A line-crossing load takes the CONSERVATIVE of the S1 of its first half for both halves, because it enters S1 then.
 
 Tests that fail, and weaknesses of the tests, are listed in :doc:`known_issues`.
-
-Planned tests
--------------
-
-These tests are planned and not written yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Planned tests
-   * - control changes
-     - a write of CTRL.CONSERVATIVE in the middle of traffic, which applies to loads entering S1 after it (MDP_DISABLE and COALESCE_DISABLE are changed under traffic by ``rand_mdp_spec`` and ``coalesce_toggle``)
 
 Protocol model cases
 --------------------

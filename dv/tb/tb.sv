@@ -191,6 +191,7 @@ module tb;
 `include "tb_tests_atomic.svh"
 `include "tb_tests_mdp.svh"
 `include "tb_tests_sb.svh"
+`include "tb_tests_ctrl.svh"
 
   initial begin
     rst_n = 1'b1;

@@ -107,10 +107,27 @@ package tb_pkg;
   int data_delay_max = 8;
   int pct_agu_idle;
 
-  // control register as last written
+  // control register as last written, and every write since reset
   bit [31:0] ctrl_value;
   int ctrl_write_cyc = -1;
   bit coalesce_on = 0;
+
+  typedef struct {
+    int cyc;
+    bit [31:0] value;
+  } ctrl_rec_t;
+  ctrl_rec_t ctrl_log[$];
+
+  // CTRL in effect during cycle c, a write in cycle W applying from W+1
+  function automatic bit [31:0] ctrl_at(int c);
+    for (int i = ctrl_log.size() - 1; i >= 0; i--) if (ctrl_log[i].cyc < c) return ctrl_log[i].value;
+    return 0;
+  endfunction
+
+  function automatic bit conservative_at(int c);
+    bit [31:0] v = ctrl_at(c);
+    return v[CTRL_CONSERVATIVE_BIT];
+  endfunction
 
   // l1d
   bit all_hit = 0;

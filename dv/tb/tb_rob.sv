@@ -192,6 +192,7 @@ module tb_rob
     grp_n = 0;
     cm_n = 0;
     last_progress = cyc;
+    ctrl_log.delete();
     // the stores still in the store buffer are lost, memory keeps what drained
     mem_ref = mem_l1;
   endtask
@@ -687,11 +688,14 @@ module tb_rob
       if (fr_cause != FLUSH_STORE_LOAD && fr_cause != FLUSH_LOAD_LOAD && !(fr_cause == FLUSH_ACQUIRE && acq_dispatched))
         fail($sformatf("flush request for rob %0d with cause %0d, though no fence or atomic was dispatched", fr_rob,
                        fr_cause));
-      // a load that entered S1 after CONSERVATIVE was set found every older store address known
-      if (fr_cause == FLUSH_STORE_LOAD && ctrl_value[CTRL_CONSERVATIVE_BIT] && ctrl_write_cyc >= 0)
+      // a load whose first S1 was in conservative mode waits for every older store address, also after
+      // CONSERVATIVE is cleared, and is never a candidate
+      if (fr_cause == FLUSH_STORE_LOAD)
         for (int s = ret_seq; s < disp_seq; s++)
-          if (prog[slot(s)].rob == fr_rob && !prog[slot(s)].is_store && prog[slot(s)].t_addr + 1 > ctrl_write_cyc)
-            fail($sformatf("store-load flush request for %s in conservative mode", op_text(s)));
+          if (prog[slot(s)].rob == fr_rob && !prog[slot(s)].is_store && prog[slot(s)].addr_sent &&
+              conservative_at(prog[slot(s)].t_addr + 1))
+            fail($sformatf("store-load flush request for %s, which entered S1 in conservative mode in cycle %0d",
+                           op_text(s), prog[slot(s)].t_addr + 1));
     end
     fr_was = 1;
     fr_was_rob = fr_rob;

@@ -22,6 +22,7 @@
     if (addr == REG_CTRL) begin
       ctrl_value = data;
       ctrl_write_cyc = cyc - 1;
+      ctrl_log.push_back('{cyc - 1, data});
     end
   endtask
 
@@ -2225,7 +2226,7 @@
     int n = name.len();
     if (n > 10 && name.substr(0, 4) == "rand_" && name.substr(n - 5, n - 1) == "_spec") return 1;
     if (n > 6 && name.substr(0, 5) == "spike_") return 1;
-    return 0;
+    return ctrl_test_owns(name);
   endfunction
 
   task automatic run_test();
@@ -2241,6 +2242,7 @@
     if (atomic_test_owns(base)) conservative = !atomic_test_speculative(base);
     if (mdp_test_owns(base)) conservative = !mdp_test_speculative(base);
     if (sb_test_owns(base)) conservative = !sb_test_speculative(base);
+    if (ctrl_test_owns(base)) conservative = 0;
     if ($value$plusargs("CONSERVATIVE=%d", mode)) conservative = mode != 0;
     else if ($test$plusargs("CONSERVATIVE")) conservative = 1;
     if (counts) start();
@@ -2307,6 +2309,7 @@
         if (atomic_test_owns(base)) run_atomic_test(base);
         else if (mdp_test_owns(base)) run_mdp_test(base);
         else if (sb_test_owns(base)) run_sb_test(base);
+        else if (ctrl_test_owns(base)) run_ctrl_test(base);
         else fail($sformatf("unknown test %s", test_name));
     endcase
     end_checks(counts, 1);
