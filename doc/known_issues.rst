@@ -6,7 +6,17 @@ Each line is a failing test, a weakness of the tests, a check that is not run ye
 Failing tests
 -------------
 
-No test of ``dv/tests/tests.txt`` is marked ``known``. Failing tests are marked so there, run in ``make test`` without failing it, and are listed here with their reason.
+Failing tests are marked ``known`` in ``dv/tests/tests.txt``, run in ``make test`` without failing it, and are listed here with their reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``ctrl_conservative_edge`` (seed 1)
+     - CONSERVATIVE written as 1 in the cycle of a load's address transfer (S0) must apply to that load, which enters S1 in the next cycle, after the write has taken effect. The load instead runs in speculative mode and writes back 4 cycles after its address while an older store has no address. The rounds with the write in S0-1 and S1 pass
+   * - ``ctrl_traffic`` (seed 3 reduced, seed 5 ``coal0``)
+     - the same case under traffic. In seed 3 the write comes in cycle 111, the load's address in 111, and the load (op 46) writes back in 115 although an older store address comes in 126. In seed 5 the load (op 787) enters S1 in 818, writes back in 821, and an older store address comes in 837
 
 Weaknesses of the tests
 -----------------------

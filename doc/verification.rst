@@ -250,6 +250,8 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
      - two stores of one doubleword (two words, or a doubleword and a halfword inside it) merge behind four filler entries on the held lanes. Every load inside the doubleword, of each size and alignment, on either pipe, must forward from the merged entry in 4 cycles
    * - ``coalesce_drain_commit``
      - with four filler entries on held lanes, a word store makes the target entry, and a word or halfword store of its doubleword, or that store and a byte store in the same cycle, then commits in cycle N. The lanes are opened for one cycle, on lane 0 alone or on both. Six rounds open them in N, so that one or two older entries of the target drain in the commit cycle and the merge must be taken, three in N-1, where it must be refused, and three in N+1, where it must be taken. Each round checks the cycles of its commit and its drains, and the test prints how many rounds drained in the commit cycle and fails when none did. The lane transfers must match the entries
+   * - ``ctrl_conservative_edge``
+     - a load of one doubleword behind an older store of another doubleword whose address is held, on a present line. CONSERVATIVE is written in the cycle before the load's address transfer (S0-1), in the cycle after it (its S1) and in that cycle itself (S0), once from 0 to 1 and once from 1 to 0, in that order. A write in S0-1 or S0 decides the load's mode and one in S1 does not. A load in conservative mode must not write back within 15 cycles, and one in speculative mode must write back 4 cycles after its address
    * - ``page_crossing``
      - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``

@@ -124,6 +124,12 @@ package tb_pkg;
     return 0;
   endfunction
 
+  // cycle of the last write before cycle c, -1 for none since reset
+  function automatic int ctrl_written_before(int c);
+    for (int i = ctrl_log.size() - 1; i >= 0; i--) if (ctrl_log[i].cyc < c) return ctrl_log[i].cyc;
+    return -1;
+  endfunction
+
   function automatic bit conservative_at(int c);
     bit [31:0] v = ctrl_at(c);
     return v[CTRL_CONSERVATIVE_BIT];

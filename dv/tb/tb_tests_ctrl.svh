@@ -1,10 +1,11 @@
   function automatic bit ctrl_test_owns(string name);
-    return name == "ctrl_traffic";
+    return name == "ctrl_traffic" || name == "ctrl_conservative_edge";
   endfunction
 
   task automatic run_ctrl_test(string name);
     case (name)
       "ctrl_traffic": t_ctrl_traffic();
+      "ctrl_conservative_edge": t_ctrl_conservative_edge();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -39,8 +40,8 @@
       if (last < 0) continue;
       ctrl_held_loads++;
       if (prog[slot(s)].t_done < last + 4)
-        fail($sformatf("%s entered S1 in conservative mode in cycle %0d and wrote back in cycle %0d, an older address came in cycle %0d",
-                       op_text(s), first, prog[slot(s)].t_done, last));
+        fail($sformatf("%s entered S1 in conservative mode (CTRL written in cycle %0d) in cycle %0d and wrote back in cycle %0d, an older address came in cycle %0d",
+                       op_text(s), ctrl_written_before(first), first, prog[slot(s)].t_done, last));
     end
   endfunction
 
@@ -142,4 +143,63 @@
       fail($sformatf("setup: PRED_WAIT %0d and %0d windows with MDP_DISABLE set checked", waits, blind_windows));
     if (!MDP_EN && waits != 0) fail($sformatf("PRED_WAIT is %0d in a build without the predictor", waits));
     if (SB_COALESCE && SB_ENTRIES > SB_MERGE_OLDER + 1 && st_merges == 0) fail("setup: no merge while coalescing was on");
+  endtask
+
+  // CONSERVATIVE written in the cycle before a load's address (S0-1), after it (S1) and in it (S0), in
+  // both directions, while an older store of another doubleword has no address. A write in cycle W takes
+  // effect at the end of W, so a load whose S1 is in W+1 or later runs in the new mode.
+  task automatic t_ctrl_conservative_edge();
+    int place[6] = '{-1, -1, 1, 1, 0, 0};
+    make_pools(4, 0);
+    all_present();
+    for (int round = 0; round < 6; round++) begin
+      int k = place[round];
+      bit to_conservative = round % 2 == 0;
+      bit [31:0] old_mode = 32'(!to_conservative) << CTRL_CONSERVATIVE_BIT;
+      bit [31:0] new_mode = 32'(to_conservative) << CTRL_CONSERVATIVE_BIT;
+      bit waits = k <= 0 ? to_conservative : !to_conservative;
+      int st;
+      int ld;
+      int s0;
+
+      reg_write(REG_CTRL, old_mode);
+      commit_limit = gen_seq;
+      st = push_store(at(round % 4, 0), SIZE_DOUBLE, urand64());
+      ld = push_load(at(round % 4, 32), SIZE_DOUBLE, 0);
+      prog[slot(st)].addr_hold = 1;
+      hold(ld);
+      wait_disp(ld);
+      tick(3);
+
+      if (k < 0) begin
+        reg_write(REG_CTRL, new_mode);
+        let_addr(ld);
+        tick();
+      end else if (k == 0) begin
+        let_addr(ld);
+        reg_write(REG_CTRL, new_mode);
+      end else begin
+        let_addr(ld);
+        tick();
+        reg_write(REG_CTRL, new_mode);
+      end
+      s0 = prog[slot(ld)].t_addr;
+      if (!prog[slot(ld)].addr_sent || ctrl_write_cyc != s0 + k)
+        fail($sformatf("setup: CTRL written in cycle %0d, load address in cycle %0d, planned S0%+0d", ctrl_write_cyc,
+                       s0, k));
+      tick(15);
+      $display("conservative edge: CONSERVATIVE %0d -> %0d written in S0%s, load %s", !to_conservative,
+               to_conservative, k < 0 ? "-1" : k == 0 ? "" : "+1",
+               prog[slot(ld)].done ? $sformatf("written back %0d cycles after its address", prog[slot(ld)].t_done - s0) :
+                                     "waits");
+      if (waits && prog[slot(ld)].done)
+        fail($sformatf("load with CONSERVATIVE written %s in S0%s wrote back while an older store had no address",
+                       to_conservative ? "1" : "0", k < 0 ? "-1" : k == 0 ? "" : "+1"));
+      if (!waits && !(prog[slot(ld)].done && prog[slot(ld)].t_done == s0 + 4))
+        fail($sformatf("load with CONSERVATIVE written %s in S0%s did not write back 4 cycles after its address",
+                       to_conservative ? "1" : "0", k < 0 ? "-1" : k == 0 ? "" : "+1"));
+      let_addr(st);
+      commit_limit = NEVER;
+      wait_idle();
+    end
   endtask
