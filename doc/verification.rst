@@ -165,7 +165,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, sets CTRL for its mode, runs, waits until every op has committed and every store has drained, and then runs the end checks above. The speculative random tests (``rand_*_spec``), the traces (``spike_*``) and ``ctrl_traffic`` leave CTRL at its reset value, so they run in the shipped configuration with merging on. The same name with the suffix ``_nocoal`` (for example ``rand_mixed_spec_nocoal``) runs the test with COALESCE_DISABLE set. Every other test writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), and the coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
+Every test resets the unit, sets CTRL for its mode, runs, waits until every op has committed and every store has drained, and then runs the end checks above. The speculative random tests (``rand_*_spec``), the traces (``spike_*``) and the ``ctrl_`` tests write CTRL with its reset value, so they run in the shipped configuration with merging on. The same name with the suffix ``_nocoal`` (for example ``rand_mixed_spec_nocoal``) runs the test with COALESCE_DISABLE set. Every other test writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), and the coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1

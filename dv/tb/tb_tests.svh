@@ -140,11 +140,11 @@
     return (32'(conservative) << CTRL_CONSERVATIVE_BIT) | (32'(!coalesce_on) << CTRL_COALESCE_DISABLE_BIT);
   endfunction
 
-  // a mode equal to the reset value is not written, so the unit runs as it comes out of reset
+  // the reset value is written as well, so every test takes the same cycles whatever its mode
   task automatic start();
     quiet();
     do_reset();
-    if (ctrl_mode() != 0) reg_write(REG_CTRL, ctrl_mode());
+    reg_write(REG_CTRL, ctrl_mode());
   endtask
 
   function automatic bit [PA_W-1:0] at(int line, int offset);
