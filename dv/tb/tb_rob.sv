@@ -694,8 +694,8 @@ module tb_rob
         for (int s = ret_seq; s < disp_seq; s++)
           if (prog[slot(s)].rob == fr_rob && !prog[slot(s)].is_store && prog[slot(s)].addr_sent &&
               conservative_at(prog[slot(s)].t_addr + 1))
-            fail($sformatf("store-load flush request for %s, which entered S1 in conservative mode in cycle %0d",
-                           op_text(s), prog[slot(s)].t_addr + 1));
+            fail($sformatf("store-load flush request for %s, which entered S1 in conservative mode in cycle %0d (CTRL written in cycle %0d)",
+                           op_text(s), prog[slot(s)].t_addr + 1, ctrl_written_before(prog[slot(s)].t_addr + 1)));
     end
     fr_was = 1;
     fr_was_rob = fr_rob;

@@ -1,10 +1,11 @@
   function automatic bit ctrl_test_owns(string name);
-    return name == "ctrl_traffic" || name == "ctrl_conservative_edge";
+    return name == "ctrl_traffic" || name == "ctrl_traffic_speculative" || name == "ctrl_conservative_edge";
   endfunction
 
   task automatic run_ctrl_test(string name);
     case (name)
-      "ctrl_traffic": t_ctrl_traffic();
+      "ctrl_traffic": t_ctrl_traffic(1);
+      "ctrl_traffic_speculative": t_ctrl_traffic(0);
       "ctrl_conservative_edge": t_ctrl_conservative_edge();
       default: fail($sformatf("unknown test %s", name));
     endcase
@@ -80,8 +81,9 @@
     if (!value[CTRL_MDP_DISABLE_BIT]) blind_on = 0;
   endtask
 
-  // random traffic with CTRL written at random times, each field flipping on its own draw
-  task automatic t_ctrl_traffic();
+  // random traffic with CTRL written at random times, each field flipping on its own draw, CONSERVATIVE
+  // only when flip_conservative is set
+  task automatic t_ctrl_traffic(bit flip_conservative);
     int ops = 4000;
     int t0 = cyc;
     int writes = 0;
@@ -119,7 +121,7 @@
         check_conservative_loads();
         blind_step();
       end
-      for (int i = 0; i < 3; i++) if (pct(40)) value[i] = !value[i];
+      for (int i = 0; i < 3; i++) if (pct(40) && (flip_conservative || i != CTRL_CONSERVATIVE_BIT)) value[i] = !value[i];
       ctrl_write(value);
       writes++;
     end
@@ -136,8 +138,10 @@
     $display("ctrl: %0d loads held in conservative mode, %0d store-load requests, REPLAY_ADDR %0d, PRED_WAIT %0d, %0d windows of PRED_WAIT held, %0d merges",
              ctrl_held_loads, st_fr[FLUSH_STORE_LOAD], replays, waits, blind_windows, st_merges);
     for (int i = 0; i < 3; i++)
-      if (ctrl_flips[i] < 5) fail($sformatf("setup: CTRL bit %0d flipped only %0d times", i, ctrl_flips[i]));
-    if (ctrl_held_loads == 0 || replays == 0) fail("setup: no load waited for an older address in conservative mode");
+      if (ctrl_flips[i] < 5 && (flip_conservative || i != CTRL_CONSERVATIVE_BIT))
+        fail($sformatf("setup: CTRL bit %0d flipped only %0d times", i, ctrl_flips[i]));
+    if (flip_conservative && (ctrl_held_loads == 0 || replays == 0))
+      fail("setup: no load waited for an older address in conservative mode");
     if (st_fr[FLUSH_STORE_LOAD] == 0) fail("setup: no store-load flush request in speculative mode");
     if (MDP_EN && (waits == 0 || blind_windows == 0))
       fail($sformatf("setup: PRED_WAIT %0d and %0d windows with MDP_DISABLE set checked", waits, blind_windows));
