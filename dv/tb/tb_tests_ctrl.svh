@@ -189,8 +189,8 @@
       end
       s0 = prog[slot(ld)].t_addr;
       if (!prog[slot(ld)].addr_sent || ctrl_write_cyc != s0 + k)
-        fail($sformatf("setup: CTRL written in cycle %0d, load address in cycle %0d, planned S0%+0d", ctrl_write_cyc,
-                       s0, k));
+        fail($sformatf("setup: CTRL written in cycle %0d, load address in cycle %0d, planned %0d cycles after it",
+                       ctrl_write_cyc, s0, k));
       tick(15);
       $display("conservative edge: CONSERVATIVE %0d -> %0d written in S0%s, load %s", !to_conservative,
                to_conservative, k < 0 ? "-1" : k == 0 ? "" : "+1",
