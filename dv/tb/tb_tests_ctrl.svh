@@ -193,15 +193,15 @@
                        ctrl_write_cyc, s0, k));
       tick(15);
       $display("conservative edge: CONSERVATIVE %0d -> %0d written in S0%s, load %s", !to_conservative,
-               to_conservative, k < 0 ? "-1" : k == 0 ? "" : "+1",
+               to_conservative, k < 0 ? string'("-1") : k == 0 ? string'("") : "+1",
                prog[slot(ld)].done ? $sformatf("written back %0d cycles after its address", prog[slot(ld)].t_done - s0) :
                                      "waits");
       if (waits && prog[slot(ld)].done)
         fail($sformatf("load with CONSERVATIVE written %s in S0%s wrote back while an older store had no address",
-                       to_conservative ? "1" : "0", k < 0 ? "-1" : k == 0 ? "" : "+1"));
+                       to_conservative ? "1" : "0", k < 0 ? string'("-1") : k == 0 ? string'("") : "+1"));
       if (!waits && !(prog[slot(ld)].done && prog[slot(ld)].t_done == s0 + 4))
         fail($sformatf("load with CONSERVATIVE written %s in S0%s did not write back 4 cycles after its address",
-                       to_conservative ? "1" : "0", k < 0 ? "-1" : k == 0 ? "" : "+1"));
+                       to_conservative ? "1" : "0", k < 0 ? string'("-1") : k == 0 ? string'("") : "+1"));
       let_addr(st);
       commit_limit = NEVER;
       wait_idle();

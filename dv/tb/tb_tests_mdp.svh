@@ -300,7 +300,7 @@
       loop_scan();
 
       $display("redispatch: round %0d, request in cycle %0d, flushed pair dispatched again in T+%0d%s, %0d violations after the request",
-               round, request, redone, planned ? "" : " (not as planned)", loop_redispatched_hits);
+               round, request, redone, planned ? string'("") : " (not as planned)", loop_redispatched_hits);
       if (!planned)
         fail($sformatf("setup: round %0d, the load flushed in cycle %0d and the pair after it were not dispatched again together in T+%0d",
                        round, request, 1 + gap));

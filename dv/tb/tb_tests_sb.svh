@@ -620,7 +620,7 @@
       foreach (stores[i]) if (prog[slot(stores[i])].t_commit != commit_cyc) planned = 0;
       if (planned && offset == 0) met++;
       $display("coalesce: %0d store%s committed with %0d of the four older entries draining in %s%s, %0d merges",
-               count, count > 1 ? "s" : "", lanes, place[offset+1], planned ? "" : " (not as planned)",
+               count, count > 1 ? string'("s") : "", lanes, place[offset+1], planned ? string'("") : " (not as planned)",
                st_merges - merges_start);
 
       // the reference follows the plan only when the plan was met, and the drain stream checks the unit
