@@ -14,9 +14,9 @@ Failing tests are marked ``known`` in ``dv/tests/tests.txt``, run in ``make test
    * - Test
      - Reason
    * - ``ctrl_conservative_edge`` (seed 1)
-     - CONSERVATIVE written as 1 in the cycle of a load's address transfer (S0) must apply to that load, which enters S1 in the next cycle, after the write has taken effect. The load instead runs in speculative mode and writes back 4 cycles after its address while an older store has no address. The rounds with the write in S0-1 and S1 pass
+     - CONSERVATIVE written as 1 in the cycle of a load's address transfer (S0) must apply to that load, which enters S1 in the next cycle, after the write has taken effect. The load instead runs in speculative mode and writes back 4 cycles after its address while an older store has no address. The rounds with the write in S0-1 and S1 pass in the simulator
    * - ``ctrl_traffic`` (seeds 1, 2, 4 ``mdp0``, 5 ``coal0`` and 6 ``mdp0,coal0``)
-     - the same case under traffic, each time with CONSERVATIVE written as 1 in the address cycle of the load. Seed 1: write in cycle 3355, the load (op 3496) writes back in 3359, an older store address comes in 3373. Seed 2: write in 147, the load (op 168) writes back in 151, an older address comes in 154. Seed 4: write in 1163, the load (op 1212) writes back in 1167, an older address comes in 1165. Seed 6: write in 2006, the load (op 2012) writes back in 2010, an older address comes in 2020. In seed 5 the load (op 1177) entered S1 in conservative mode in cycle 1277 and is named by a store-load request. Seed 3 in the reduced build does not meet the case and passes. ``ctrl_traffic_speculative`` keeps the other two fields under test meanwhile
+     - the same case under traffic, seen in the simulator. In seeds 1, 2, 4 and 6 CONSERVATIVE is written as 1 in the address cycle of the load. Seed 1: write in cycle 3355, the load (op 3496) writes back in 3359, an older store address comes in 3373. Seed 2: write in 147, the load (op 168) writes back in 151, an older address comes in 154. Seed 4: write in 1163, the load (op 1212) writes back in 1167, an older address comes in 1165. Seed 6: write in 2006, the load (op 2012) writes back in 2010, an older address comes in 2020. In seed 5 the load (op 1177) entered S1 in conservative mode in cycle 1277 and is named by a store-load request. Seed 3 in the reduced build does not meet the case and passes. ``ctrl_traffic_speculative`` keeps the other two fields under test meanwhile
 
 Weaknesses of the tests
 -----------------------
