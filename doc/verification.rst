@@ -122,7 +122,7 @@ Checks
    * - flush request
      - cause 0 or 1, and cause 2 only once an op that runs the acquire check has been dispatched since reset
    * - conservative mode
-     - no store-load flush request for a load that entered S1 after CONSERVATIVE was written as 1
+     - no store-load flush request for a load whose first S1, the cycle after its address, was in a cycle in which CONSERVATIVE was 1. A write in cycle W applies from W+1, and a load that waits keeps its wait when the bit is cleared
    * - counters
      - LOADS and STORES equal the loads and stores committed since reset. LR, SC, AMOs and fences count in neither
    * - empty queues
@@ -165,7 +165,7 @@ Checks
 Tests
 -----
 
-Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), runs, waits until every op has committed and every store has drained, and then runs the end checks above. The coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
+Every test resets the unit, sets CTRL for its mode, runs, waits until every op has committed and every store has drained, and then runs the end checks above. The speculative random tests (``rand_*_spec``), the traces (``spike_*``) and the ``ctrl_`` tests write CTRL with its reset value, so they run in the shipped configuration with merging on. The same name with the suffix ``_nocoal`` (for example ``rand_mixed_spec_nocoal``) runs the test with COALESCE_DISABLE set. Every other test writes CTRL with COALESCE_DISABLE set and CONSERVATIVE as the test's mode says (the register test first checks the reset values), and the coalescing tests clear COALESCE_DISABLE after that write. ``regs`` skips the counter check because it writes the counters. The tests that existed before speculation was built, and ``line_crossing``, run in conservative mode. ``throughput`` runs in speculative mode (CONSERVATIVE = 0, the reset value), in which target 3 is measured, and so does every other test. The plusarg ``+CONSERVATIVE`` or ``+CONSERVATIVE=1`` runs any test in conservative mode, and ``+CONSERVATIVE=0`` in speculative mode.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -248,6 +248,10 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - COALESCE_DISABLE is written in the commit cycle of the first or of the second of two word stores of one doubleword committed back to back behind four filler entries, turning merging on or off. A write in the first commit's cycle decides the second store, and one in the second commit's cycle does not. Then 3,000 random ops on two lines run while the bit is written with a random value every 20 to 120 cycles
    * - ``coalesce_forward``
      - two stores of one doubleword (two words, or a doubleword and a halfword inside it) merge behind four filler entries on the held lanes. Every load inside the doubleword, of each size and alignment, on either pipe, must forward from the merged entry in 4 cycles
+   * - ``coalesce_drain_commit``
+     - with four filler entries on held lanes, a word store makes the target entry, and a word or halfword store of its doubleword, or that store and a byte store in the same cycle, then commits in cycle N. The lanes are opened for one cycle, on lane 0 alone or on both. Six rounds open them in N, so that one or two older entries of the target drain in the commit cycle and the merge must be taken, three in N-1, where it must be refused, and three in N+1, where it must be taken. Each round checks the cycles of its commit and its drains, and the test prints how many rounds drained in the commit cycle and fails when none did. The lane transfers must match the entries
+   * - ``ctrl_conservative_edge``
+     - a load of one doubleword behind an older store of another doubleword whose address is held, on a present line. CONSERVATIVE is written in the cycle before the load's address transfer (S0-1), in the cycle after it (its S1) and in that cycle itself (S0), once from 0 to 1 and once from 1 to 0, in that order. A write in S0-1 or S0 decides the load's mode and one in S1 does not. A load in conservative mode must not write back within 15 cycles, and one in speculative mode must write back 4 cycles after its address
    * - ``page_crossing``
      - 8-byte accesses at page offset 0xFFC whose second page (``ppn2``) is not the next page. Loads through that mapping and through the plain one must return their own bytes, and the second half must be read from the ``ppn2`` page. A store through the mapping is read back through both pages and must drain into the ``ppn2`` page. The same store with a late address must then flush a younger load of its second half by N+3
    * - ``rob_wrap``
@@ -284,6 +288,12 @@ Every test resets the unit, writes CTRL with COALESCE_DISABLE set and CONSERVATI
      - 4,000 non-aliasing ops with every access hitting
    * - ``rand_*_spec``
      - the same programs in speculative mode. Except ``rand_nonalias_spec`` they add the page-boundary lines and late store addresses, and except ``rand_basic_spec`` and ``rand_nonalias_spec`` two remote lines that take 15% of the loads
+   * - ``*_nocoal``
+     - the test before the suffix with COALESCE_DISABLE set, so that the same programs also run with merging off
+   * - ``ctrl_traffic``
+     - 4,000 random ops from reset on 2 to 4 lines and the page-boundary lines, 55% stores, 10% misaligned and 0.8% line-crossing accesses, 30% late store addresses, flushes in 0.6% of cycles, invalidations, lane 0 stalled in 30 to 70% of cycles, PCs from a pool of eight and MDP_CLEAR at 500 to 3,000. CTRL is written every 10 to 150 cycles, or in the next cycle in 15% of the writes, and each of CONSERVATIVE, MDP_DISABLE and COALESCE_DISABLE flips at a write with a chance of 40%, and at least 5 times in the run. The scoreboard follows each write from the cycle after it, for merges and for the conservative check. A load whose first S1 was in conservative mode must also write back no earlier than 4 cycles after the last older store address that it did not have at that S1. Once every load allocated before a write that sets MDP_DISABLE has left, PRED_WAIT is read, and it must read the same just before the write that clears the bit. At the end the run must show loads held in conservative mode and store-load requests, with the predictor PRED_WAIT above 0 and at least one such window (without it PRED_WAIT at 0), and where merges are possible at least one merge
+   * - ``ctrl_traffic_speculative``
+     - ``ctrl_traffic`` with CONSERVATIVE left at 0 and no check that conservative mode was reached. It keeps MDP_DISABLE and COALESCE_DISABLE under test in every build, because ``ctrl_traffic`` stops at the failure listed in the known issues on most seeds
    * - ``rand_coalesce_spec``
      - ``rand_mixed_spec`` with merging on. At least one merge must occur
    * - ``rand_coalesce_dense_spec``
@@ -349,7 +359,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
    * - ``mdp_loop``
      - 3,000 iterations with MDP_DISABLE set, which must make at least 500 violations per 1,000 iterations after the first 1,000 and leave PRED_WAIT unchanged. Then, from reset and with the predictor, 21,000 iterations, which must make fewer than 20 violations after the first 1,000 (target 4). The run stops at the 20th. PRED_WAIT must be at least the number of retired loads whose address came before their store's address, and FLUSH_STORE_LOAD must equal the number of store-load requests seen. Without the predictor only the first part runs, with CTRL at its reset value
    * - ``mdp_redispatch``
-     - 300 iterations from reset in full dispatch groups. At least two younger ops must be in flight when the first violation is requested, and no load dispatched after that request may be named by another store-load request
+     - 300 iterations from reset in full dispatch groups. At least two younger ops must be in flight when the first violation is requested, and no load dispatched after that request may be named by another store-load request. Then twelve rounds of four iterations, each round with a new store and load PC, whose table indices are 32 + 2r and 33 + 2r at both table sizes. The later stores of a round get their addresses 20 cycles after dispatch, so the first request (cycle T) names iteration 0, and the ROB flushes in T. The flushed load and the store and load of the next iteration must be dispatched again in one group in T+1 (six rounds), T+2, T+3 or T+4 (two rounds each), and no load of the round dispatched after T may be named by a store-load request
    * - ``mdp_addr_next``
      - after learning, a store of the set and then a load of the pair with its address in the cycle after its dispatch, alternating the pipes. When the store address is already known the load must write back 4 cycles after its address, whether the store covers it or lies in the next doubleword, and PRED_WAIT must stay. When the store address is held the load must not write back for 20 cycles, must write back 6 or 7 cycles after the store address, and PRED_WAIT must rise by 1
    * - ``mdp_clear``
@@ -368,7 +378,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
 Builds
 ~~~~~~
 
-The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
+The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. ``ctrl_traffic`` and ``ctrl_traffic_speculative`` run in all five builds. ``coalesce_drain_commit`` needs room for four older entries and a target, so it runs only at full size with coalescing. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
 
 Reference-simulator traces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -631,7 +641,7 @@ The design review cases that can be seen as a condition of one cycle, or of two 
      - ``chl_lq``
      - a load-load check in S2 that finds a younger performed load marked by an invalidation (not an eviction)
 
-The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads. The collisions of the design review are also reached by their directed tests, each of which checks that its planned cycle was met.
+The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads, store buffer merges and refused merges, and whether merging was on at the start. The collisions of the design review are also reached by their directed tests, each of which checks that its planned cycle was met.
 
 Coverage
 --------
@@ -671,7 +681,6 @@ Figures
 ~~~~~~~
 
 The figures of ``make coverage``, for each unit and for ``rtl/`` as a whole, are not measured yet (:doc:`known_issues`).
-
 Readings of the specification
 -----------------------------
 
@@ -690,21 +699,9 @@ The testbench takes these readings where the specification leaves room.
 - LOADS and STORES count only loads and stores, not LR, SC, AMOs or fences.
 - A predicted load whose store address is transferred in cycle A is picked in A+1 or A+2, so it writes back in A+6 or A+7.
 - A store-load request that an older one replaces still counts as a violation of the load it named.
+- A line-crossing load takes the CONSERVATIVE of the S1 of its first half for both halves, because it enters S1 then.
 
 Tests that fail, and weaknesses of the tests, are listed in :doc:`known_issues`.
-
-Planned tests
--------------
-
-These tests are planned and not written yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Planned tests
-   * - control changes
-     - a write of CTRL.CONSERVATIVE in the middle of traffic, which applies to loads entering S1 after it (MDP_DISABLE and COALESCE_DISABLE are changed under traffic by ``rand_mdp_spec`` and ``coalesce_toggle``)
 
 Protocol model cases
 --------------------
