@@ -285,8 +285,8 @@
              st_loads, st_stores, st_exc, st_flush, st_flush_head, st_flush_request, st_coh);
     $display("stats: l1d refusals %0d no-mshr %0d errors %0d, drain pairs %0d, lane 1 held %0d, two writebacks %0d",
              st_conflicts, st_nomshr, st_errors, st_drain_pairs, st_lane1_held, st_wb_both);
-    $display("stats: store buffer merges %0d, refused %0d, merging %s at the start", st_merges, st_merges_refused,
-             coalesce_on ? "on" : "off");
+    $display("stats: store buffer merges %0d, refused %0d, COALESCE_DISABLE %0d at the start", st_merges,
+             st_merges_refused, int'(!coalesce_on));
     $display("stats: loads checked at 4 cycles: %0d l1d hits, %0d full forwards", st_fast_hit, st_fast_fwd);
     $display("stats: flush requests %0d store-load %0d load-load, remote writes %0d, remote loads %0d, late store checks %0d",
              st_fr[0], st_fr[1], st_remote_writes, st_remote_loads, st_late_checks);
