@@ -48,7 +48,7 @@ Checks not run yet
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
    * - Verilator runs of the ``ctrl_`` tests, ``coalesce_drain_commit``, the redispatch rounds of ``mdp_redispatch``, the ``_nocoal`` lines and the speculative random tests with merging on
-     - not seen yet. These ran in the simulator only, and the Verilator builds did not finish in the time given to them
+     - not seen yet. Only part of these lines has run, in the simulator alone, because the Verilator builds did not finish in the time given to them
 
 Targets
 -------
