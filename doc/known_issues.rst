@@ -47,6 +47,8 @@ Checks not run yet
      - written, and not yet run over the whole list. No coverage figure or cover point hit has been measured, and none of the new cover points has been seen hit in either simulator. A smoke test with the cover checker bound passes in the simulator. Verilator elaborates the five shipped builds with it, and no Verilator run with coverage has finished. The target is not part of the CI command yet
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
+   * - Verilator runs of the ``ctrl_`` tests, ``coalesce_drain_commit``, the redispatch rounds of ``mdp_redispatch``, the ``_nocoal`` lines and the speculative random tests with merging on
+     - not seen yet. Only part of these lines has run, in the simulator alone, because the Verilator builds did not finish in the time given to them
 
 Targets
 -------

@@ -641,7 +641,7 @@ The design review cases that can be seen as a condition of one cycle, or of two 
      - ``chl_lq``
      - a load-load check in S2 that finds a younger performed load marked by an invalidation (not an eviction)
 
-The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads, store buffer merges and refused merges, and whether merging was on at the start. The collisions of the design review are also reached by their directed tests, each of which checks that its planned cycle was met.
+The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads, store buffer merges and refused merges, and COALESCE_DISABLE as the test wrote it at the start. The collisions of the design review are also reached by their directed tests, each of which checks that its planned cycle was met.
 
 Coverage
 --------
