@@ -54,11 +54,15 @@ format:
 	  $(FORMATTER) --verify $$file || status=1; \
 	done; exit $$status
 
-test:
-	dv/run_tests.sh --jobs $(JOBS) --build $(BUILD)/test $(TEST_SUITES)
+# the Verilator runs write coverage files only for the coverage target, which is not in CI yet
+TEST_COVERAGE := --no-coverage
 
-# merges the coverage files of the Verilator runs of the top-level list that test has just made
-coverage: test
+test:
+	dv/run_tests.sh --jobs $(JOBS) --build $(BUILD)/test $(TEST_COVERAGE) $(TEST_SUITES)
+
+# runs the list with coverage files and merges those of the top-level runs
+coverage:
+	$(MAKE) --no-print-directory test TEST_COVERAGE=
 	dv/coverage/coverage.pl --build $(BUILD)/test --list dv/tests/tests.txt --out $(BUILD)/coverage
 
 elab:

@@ -590,12 +590,12 @@ module chl_mdp_cover (
     wbuf_valid,
     wbuf_idx,
     wbuf_valid_shift,
-    lp0_s1_idx,
+    lp0_s0_idx,
     lp0_s1_mask,
     lp0_pred_s1,
     lp0_same_s1,
     lp0_hold_s1,
-    lp1_s1_idx,
+    lp1_s0_idx,
     lp1_s1_mask,
     lp1_pred_s1,
     lp1_same_s1,
@@ -626,12 +626,12 @@ module chl_mdp_cover (
   input [WBUF_ENTRIES-1:0] wbuf_valid;
   input [WBUF_ENTRIES*MDP_IDX_W-1:0] wbuf_idx;
   input [WBUF_ENTRIES-1:0] wbuf_valid_shift;
-  input [LQ_IDX_W-1:0] lp0_s1_idx;
+  input [LQ_IDX_W-1:0] lp0_s0_idx;
   input [SQ_ENTRIES-1:0] lp0_s1_mask;
   input lp0_pred_s1;
   input [SQ_ENTRIES-1:0] lp0_same_s1;
   input [SQ_ENTRIES-1:0] lp0_hold_s1;
-  input [LQ_IDX_W-1:0] lp1_s1_idx;
+  input [LQ_IDX_W-1:0] lp1_s0_idx;
   input [SQ_ENTRIES-1:0] lp1_s1_mask;
   input lp1_pred_s1;
   input [SQ_ENTRIES-1:0] lp1_same_s1;
@@ -671,6 +671,14 @@ module chl_mdp_cover (
   always_ff @(posedge clk) begin
     alloc_idx0_l2 <= look_lq_idx0_l1;
     alloc_idx1_l2 <= look_lq_idx1_l1;
+  end
+
+  // lq index of each pipe in s1
+  logic [LQ_IDX_W-1:0] lp0_s1_idx;
+  logic [LQ_IDX_W-1:0] lp1_s1_idx;
+  always_ff @(posedge clk) begin
+    lp0_s1_idx <= lp0_s0_idx;
+    lp1_s1_idx <= lp1_s0_idx;
   end
 
   function automatic logic fresh(input logic [LQ_IDX_W-1:0] idx);
