@@ -10,7 +10,8 @@ RAM_MODELS := $(addprefix dv/ram/,$(addsuffix .v,$(RAM_MACROS)))
 VERILATOR := verilator
 SLANG := slang
 FORMATTER := verible-verilog-format
-OPEN_TOOLS := $(VERILATOR) $(SLANG) $(FORMATTER) shuf timeout xargs perl
+FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla boolector btormc
+OPEN_TOOLS := $(VERILATOR) $(SLANG) $(FORMATTER) $(FORMAL_TOOLS) shuf timeout xargs perl
 
 # shipped builds
 LINT_BUILDS := mdp1_coal1 mdp1_coal0 mdp0_coal1 mdp0_coal0 reduced
@@ -23,6 +24,9 @@ PARAMS_reduced := LQ_ENTRIES=16 SQ_ENTRIES=8 SB_ENTRIES=4 MDP_ENTRIES=64
 # compiler cache for the simulator builds, shared by the tests and the mutants
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
+# wall-time limit of one proof task, in seconds
+FORMAL_TIMEOUT := 300
+
 # verilator, or sim for the simulator named in tools/
 MUTANT_SIM := verilator
 
@@ -31,7 +35,7 @@ TEST_SUITES := \
 	--suite dv/unit/sq/sq.f tb_sq chl_sq dv/unit/sq/tests.txt \
 	--suite dv/unit/atomic/atomic.f tb_atomic chl_atomic dv/unit/atomic/tests.txt
 
-.PHONY: all lint format test elab model mutants tools clean $(addprefix lint-,$(LINT_BUILDS))
+.PHONY: all lint format test elab model mutants formal tools clean $(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
 
@@ -62,6 +66,9 @@ elab:
 
 model:
 	dv/model/run.sh
+
+formal:
+	dv/formal/run.sh --jobs $(JOBS) --build $(BUILD)/formal --timeout $(FORMAL_TIMEOUT)
 
 mutants:
 	dv/mutants/run.sh --jobs $(JOBS) --build $(BUILD)/mutants --sim $(MUTANT_SIM)
