@@ -586,6 +586,137 @@ module chl_alloc_chk (
         )
     );
 
+
+  // queue state and snapshot masks, as the LQ and SQ keep them
+  logic [LQ_ENTRIES-1:0] live_lq;
+  logic [SQ_ENTRIES-1:0] live_sq;
+  logic [SQ_ENTRIES-1:0] retired_sq;
+  logic [ROB_POS_W-1:0] live_lq_rob[LQ_ENTRIES];
+  logic [ROB_POS_W-1:0] live_sq_rob[SQ_ENTRIES];
+  logic [SQ_ENTRIES-1:0] live_mask[LQ_ENTRIES];
+  logic [LQ_ENTRIES-1:0] lq_kill_now;
+  logic [SQ_ENTRIES-1:0] sq_kill_now;
+
+  assign lq_kill_now = fl_valid ? lq_kill : '0;
+  assign sq_kill_now = fl_valid ? sq_kill : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_lq <= '0;
+      live_sq <= '0;
+      retired_sq <= '0;
+    end else begin
+      live_lq <= (live_lq & ~alloc_lq_commit & ~lq_kill_now) |
+          (alloc_lq_we0 ? LQ_ENTRIES'(1) << alloc_lq_idx0 : '0) |
+          (alloc_lq_we1 ? LQ_ENTRIES'(1) << alloc_lq_idx1 : '0);
+      live_sq <= (live_sq & ~alloc_sq_commit & ~sq_kill_now) |
+          (alloc_sq_we0 ? SQ_ENTRIES'(1) << alloc_sq_idx0 : '0) |
+          (alloc_sq_we1 ? SQ_ENTRIES'(1) << alloc_sq_idx1 : '0);
+      retired_sq <= alloc_sq_commit;
+    end
+  end
+
+  // a commit clears its column, also in a row written in the same cycle
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (alloc_lq_we0 && int'(alloc_lq_idx0) == i) begin
+        live_lq_rob[i] <= dp_ld0_rob;
+        live_mask[i]   <= alloc_lq_mask0 & ~alloc_sq_commit;
+      end else if (alloc_lq_we1 && int'(alloc_lq_idx1) == i) begin
+        live_lq_rob[i] <= dp_ld1_rob;
+        live_mask[i]   <= alloc_lq_mask1 & ~alloc_sq_commit;
+      end else begin
+        live_mask[i] <= live_mask[i] & ~alloc_sq_commit;
+      end
+    end
+    for (int i = 0; i < SQ_ENTRIES; i++) begin
+      if (alloc_sq_we0 && int'(alloc_sq_idx0) == i) live_sq_rob[i] <= dp_sq0_rob;
+      else if (alloc_sq_we1 && int'(alloc_sq_idx1) == i) live_sq_rob[i] <= dp_sq1_rob;
+    end
+  end
+
+  function automatic logic [LQ_ENTRIES-1:0] lq_window(input int from_pos, input int to_pos);
+    logic [LQ_ENTRIES-1:0] result = '0;
+    int count = distance(from_pos, to_pos, LQ_ENTRIES);
+    for (int step = 0; step < count && step < LQ_ENTRIES; step++) begin
+      result[(from_pos+step)%LQ_ENTRIES] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // mask rows of live loads against the live SQ ops older than each load
+  logic mask_names_younger;
+  logic mask_misses_older;
+  always_comb begin
+    logic [SQ_ENTRIES-1:0] older_ops;
+    mask_names_younger = 1'b0;
+    mask_misses_older  = 1'b0;
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (live_lq[i]) begin
+        for (int k = 0; k < SQ_ENTRIES; k++)
+        older_ops[k] = live_sq[k] && older(live_sq_rob[k], live_lq_rob[i]);
+        if ((live_mask[i] & ~older_ops) != '0) mask_names_younger = 1'b1;
+        if ((older_ops & ~live_mask[i]) != '0) mask_misses_older = 1'b1;
+      end
+    end
+  end
+
+  wire flush_all = fl_valid && (live_lq & ~alloc_lq_commit & ~lq_kill_now) == '0 &&
+      (live_sq & ~alloc_sq_commit & ~sq_kill_now) == '0;
+
+  a_lq0_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_lq_we0 |-> !live_lq[alloc_lq_idx0])
+  else $error("alloc: load slot 0 writes LQ entry %0d while it is valid", $sampled(alloc_lq_idx0));
+
+  a_lq1_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_lq_we1 |-> !live_lq[alloc_lq_idx1] && alloc_lq_idx1 != alloc_lq_idx0)
+  else $error("alloc: load slot 1 writes LQ entry %0d while it is valid", $sampled(alloc_lq_idx1));
+
+  a_sq0_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_we0 |-> !live_sq[alloc_sq_idx0] && !retired_sq[alloc_sq_idx0])
+  else $error("alloc: SQ slot 0 writes entry %0d while it is valid or just retired",
+              $sampled(alloc_sq_idx0));
+
+  a_sq1_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_we1 |-> !live_sq[alloc_sq_idx1] && !retired_sq[alloc_sq_idx1] &&
+      alloc_sq_idx1 != alloc_sq_idx0)
+  else $error("alloc: SQ slot 1 writes entry %0d while it is valid or just retired",
+              $sampled(alloc_sq_idx1));
+
+  a_lq_valid_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_lq == lq_window(lq_head_pos, lq_tail_pos))
+  else $error("alloc: valid LQ entries %h differ from head %0d to tail %0d", $sampled(live_lq),
+              $sampled(lq_head_pos), $sampled(lq_tail_pos));
+
+  a_sq_valid_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_sq == window(sq_head_pos, sq_tail_pos))
+  else $error("alloc: valid SQ entries %h differ from head %0d to tail %0d", $sampled(live_sq),
+              $sampled(sq_head_pos), $sampled(sq_tail_pos));
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_all |=> alloc_lq_head == alloc_lq_tail && alloc_sq_head == alloc_sq_tail)
+  else $error("alloc: a queue is not empty after a flush of every entry");
+
+  a_mask_older :
+  assert property (@(posedge clk) disable iff (!rst_n) !mask_names_younger)
+  else $error("alloc: a live load's mask names an SQ entry that is not a live older op");
+
+  a_mask_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !mask_misses_older)
+  else $error("alloc: a live load's mask misses a live older SQ op");
+
+  c_flush_all :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_all && live_lq != '0 && live_sq != '0);
+
+  c_alloc_in_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_lq_we0 && alloc_sq_commit != '0);
+
 endmodule
 
 bind chl_alloc chl_alloc_chk #(
