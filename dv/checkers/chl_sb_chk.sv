@@ -603,6 +603,25 @@ module chl_sb_chk (
   cover property (@(posedge clk) disable iff (!rst_n) barrier0 && store1 && write_parts != 0 &&
     occupancy > 4);
 
+
+  // lanes show every entry that has been in the buffer since the previous cycle
+  int unsigned settled;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled <= 0;
+    else settled <= write_seq - drain_seq - 32'(drain_count);
+  end
+
+  a_lane0_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) l1st0_valid == (settled >= 1))
+  else $error("chl_sb: lane 0 valid disagrees with the entries held since the previous cycle");
+
+  a_lane1_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) l1st1_valid == (settled >= 2))
+  else $error("chl_sb: lane 1 valid disagrees with the entries held since the previous cycle");
+
+  c_lanes_full :
+  cover property (@(posedge clk) disable iff (!rst_n) lane0_fire && lane1_fire && settled >= 4);
+
 endmodule
 
 bind chl_sb chl_sb_chk #(
