@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I include sb_order.sv chl_sb.v --top sb_order -G SB_ENTRIES=8 -G SB_COALESCE=1
+prep -top sb_order
+
+[files]
+sb_order.sv
+../../rtl/chl_sb.v
+include/chl_defs.vh ../../rtl/include/chl_defs.vh
