@@ -35,8 +35,10 @@ Checks not run yet
 
    * - Check
      - State
-   * - line and branch coverage, formal proofs, layout (``make pnr``) and equivalence of the routed netlist
+   * - line and branch coverage, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
+   * - ``make formal``
+     - not in CI yet, and it fails until ``sb_order_coal1`` and ``sb_order_cover`` have been decided. On the shared machine the store buffer tasks take far longer than the per-task limit of 600 s (``sb_order_coal0`` took 884 s), most of it in the front end and the one-step induction, so the target has not been timed as a whole
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
 

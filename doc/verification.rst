@@ -390,6 +390,73 @@ Atomic unit testbench
    * - ``atomic_flush``
      - flushes in 15% of cycles, so that many LRs are killed with their request outstanding
 
+Formal proofs
+-------------
+
+``make formal`` proves properties of single units at small sizes with SymbiYosys. Each task is one file ``dv/formal/<task>.sby`` with a harness ``dv/formal/<harness>.sv`` that instantiates the unit, leaves its inputs free within the rules listed below and asserts the properties as immediate assertions, because the SystemVerilog front end of Yosys takes no sequences in a proof. The same properties are concurrent assertions in the unit's bound checker, so every test runs them as well. The target runs every task in parallel with a wall-time limit of 600 s each (``FORMAL_TIMEOUT``), prints one line for each task with its engine, result (proved, bounded at depth N, covered, FAIL, ERROR or TIMEOUT) and time, and passes only when every task ends with PASS. A task in mode prove runs k-induction, so its result holds for every depth. A task named ``_cover`` reaches every cover statement of its harness, which shows that the conditions of the properties occur.
+
+.. list-table:: Proved properties
+   :header-rows: 1
+
+   * - Property
+     - Task
+     - Checker assertions
+     - Engine
+     - Result
+   * - no LQ entry is allocated while valid, and no SQ entry while valid or in the cycle after its commit
+     - ``alloc_queues``
+     - ``a_lq0_alloc_free``, ``a_lq1_alloc_free``, ``a_sq0_alloc_free``, ``a_sq1_alloc_free``
+     - smtbmc, Bitwuzla
+     - proved, k-induction at depth 3
+   * - the valid entries of each queue are exactly those from its head to its tail, the count never exceeds the size, the commit vectors name the oldest live entries, and the queue order of live entries is their ROB order
+     - ``alloc_queues``
+     - ``a_lq_valid_range``, ``a_sq_valid_range``, ``a_lq_commit_vector``, ``a_sq_commit_vector``
+     - smtbmc, Bitwuzla
+     - proved, k-induction at depth 3
+   * - after a flush that kills every entry not committing in its cycle, both queues are empty
+     - ``alloc_queues``
+     - ``a_flush_empties``
+     - smtbmc, Bitwuzla
+     - proved, k-induction at depth 3
+   * - every set bit of a live load's snapshot mask names a live SQ op older than the load, and every live older SQ op has its bit set, across wrap, a commit in the allocation cycle and a flush
+     - ``alloc_queues``
+     - ``a_mask_older``, ``a_mask_complete``
+     - smtbmc, Bitwuzla
+     - proved, k-induction at depth 3
+   * - each lane transfer is the oldest committed doubleword not yet transferred, with its address, mask and data, so every doubleword drains exactly once and in the order of the entries
+     - ``sb_order_coal0``, ``sb_order_coal1``
+     - ``a_lane0_order``, ``a_lane1_order``, ``a_pending``
+     - smtbmc, Bitwuzla
+     - proved with ``SB_COALESCE`` = 0 (k-induction at depth 2), not decided yet with ``SB_COALESCE`` = 1
+   * - a committed doubleword merges only into the youngest entry of its doubleword that was in the buffer at the start of the commit cycle, has four older entries and no later LR, SC, AMO or fence, and only while COALESCE_DISABLE is 0, and otherwise takes a new entry in commit order
+     - ``sb_order_coal1``
+     - ``a_lane0_order``, ``a_lane1_order``, ``a_occupancy_step``
+     - smtbmc, Bitwuzla
+     - not decided yet (see :doc:`known_issues`)
+   * - lane 0 is valid exactly when an entry has been in the buffer since the previous cycle and lane 1 when two have, and ``cm_ready`` is high exactly when four entries are free
+     - ``sb_order_coal0``, ``sb_order_coal1``
+     - ``a_lane0_settled``, ``a_lane1_settled``, ``a_cm_ready_room``, ``a_cm_ready_rises``
+     - smtbmc, Bitwuzla
+     - proved with ``SB_COALESCE`` = 0 (k-induction at depth 2), not decided yet with ``SB_COALESCE`` = 1
+   * - no store buffer entry is written while it is valid
+     - ``sb_order_coal0``, ``sb_order_coal1``
+     - ``a_write_free``
+     - smtbmc, Bitwuzla
+     - proved with ``SB_COALESCE`` = 0 (k-induction at depth 2), not decided yet with ``SB_COALESCE`` = 1
+   * - reachability: a wrap of both tails, a load allocated in a cycle in which two SQ ops commit, a flush of every entry with both queues holding entries, a dispatch taken after it, two drains from a full buffer, a merge, two stores merging into one entry, a fence in slot 0 beside a store
+     - ``alloc_queues_cover``, ``sb_order_cover``
+     - ``c_flush_all``, ``c_alloc_in_commit``, ``c_lanes_full``, ``c_merge``, ``c_merge_both_stores``
+     - smtbmc, Bitwuzla
+     - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` not run yet
+
+The tasks were run one by one on a shared machine whose load average was about 100 on eight cores, so the wall times below are far above those of an idle machine. ``alloc_queues`` took 93 s and ``alloc_queues_cover`` 83 s. ``sb_order_coal0`` took 884 s, most of it in the front end and in the one-step induction, with a harness that differed from the present one only in how the expected doubleword images are formed and in the SQ head ports that the store buffer had at the time. No complete run of ``make formal`` has been timed yet.
+
+``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. The store buffer tasks run ``chl_sb`` with ``SB_ENTRIES`` = 8, because with four entries no merge is possible, and with ``SB_COALESCE`` = 0 and 1.
+
+The assumptions are the port rules of :doc:`interface`. For ``chl_alloc`` they come from Dispatch, Commit and ROB head, Flush request and flush, and Encodings: slot 1 only with slot 0, slot 0 older than slot 1, every op of a group younger than every live op, no dispatch in a flush cycle, at most two commits of each kind and no more than the queue holds, no flush older than a committing op, and every live ROB position and the flush position within 256 positions of the oldest live op. The harness keeps the valid bits, ROB positions and mask rows as :doc:`architecture` (Ages and snapshot masks, Flush) says the LQ and the SQ keep them, and forms the kill vectors from the ROB positions. The proof therefore covers ``chl_alloc`` and not the entry logic of ``chl_lq`` and ``chl_sq``, which the checkers watch in simulation. For ``chl_sb`` they come from Commit and ROB head, L1D store lanes and Coalescing: at most two SQ ops a commit, committed ops of kinds 1 to 6, committed stores of 1, 2, 4 or 8 bytes whose range is split exactly when it leaves the line, ``l1st1_ready`` only with ``l1st0_ready``, and no commit in the first two cycles after reset, before an op can have been allocated. The SQ head window is free in every cycle, and the ops that commit in cycle N are those that the window of cycle N-1 holds past the commits of cycles N-2 and N-1, which is the window contract of :doc:`architecture` (Commit and store buffer). An image taken from any other cycle's window would therefore fail. COALESCE_DISABLE and both lane readies are free in every cycle, and the load searches, which change no state, are held idle.
+
+The induction is helped by asserted invariants on internal state, which are proved with the properties: for ``chl_alloc`` the index outputs against the tails and the pointer ranges, for ``chl_sb`` the entries, open bits, head pointer, tail pointer and count against the expected entries, the staged head images against the ops they were taken from, and the registered commit count. The expected entries of the store buffer harness sit in a circular buffer of their own, which needs ``SB_ENTRIES`` to be a power of two.
+
 Measurements
 ------------
 

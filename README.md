@@ -67,6 +67,8 @@ make lint test elab mutants
 
 This is the command that CI runs. `make model` runs the protocol models and `make synth` synthesizes the full design; neither is part of CI.
 
+`make formal` runs the formal proofs of [doc/verification.rst](doc/verification.rst) (Formal proofs) in parallel and passes only when every task ends with PASS. The allocation unit's queue and snapshot-mask properties are proved by k-induction at LQ 6 and SQ 4, and the store buffer's drain order and room properties at SB 8 without coalescing. The store buffer task with coalescing is not decided yet, so the target does not pass yet, and no complete run of it has been timed (see the known issues). No task is only bounded.
+
 ## Measured results
 
 The latency and throughput figures are printed by the tests of `make test` with the testbench's L1D model (the test is named beside each), and the clock figure by `make synth`.
