@@ -449,7 +449,7 @@ Formal proofs
      - smtbmc, Bitwuzla
      - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` not run yet
 
-The tasks were run one by one on a shared machine whose load average was about 100 on eight cores, so the wall times below are far above those of an idle machine. ``alloc_queues`` took 93 s and ``alloc_queues_cover`` 83 s. ``sb_order_coal0`` took 884 s, most of it in the front end and in the one-step induction, with a harness that differed from the present one only in how the expected doubleword images are formed and in the SQ head ports that the store buffer had at the time. No complete run of ``make formal`` has been timed yet.
+The times were taken on a shared machine whose load average was about 100 on eight cores, so they are far above those of an idle machine. ``alloc_queues`` took 93 s alone. In one run of ``make formal JOBS=3``, ``alloc_queues_cover`` took 219 s and ``sb_order_coal0`` 594 s, most of it in the front end and in the one-step induction. Whether the store buffer tasks meet the budget of the target on an idle machine has not been measured. ``sb_order_coal1`` had not been decided after 15 minutes of that run and ``sb_order_cover`` had reached three of its five covers by step 8. No complete run of ``make formal`` has been timed.
 
 ``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. The store buffer tasks run ``chl_sb`` with ``SB_ENTRIES`` = 8, because with four entries no merge is possible, and with ``SB_COALESCE`` = 0 and 1.
 
