@@ -38,7 +38,7 @@ Checks not run yet
    * - line and branch coverage, layout (``make pnr``) and equivalence of the routed netlist
      - not written yet. CI runs lint, the tests, the elaboration check and the mutants
    * - ``make formal``
-     - not in CI yet, and it fails until ``sb_order_coal1`` and ``sb_order_cover`` have been decided. On the shared machine the store buffer tasks take about as long as the per-task limit of 600 s or longer (``sb_order_coal0`` took 594 s, ``sb_order_coal1`` was still in its one-step induction after 15 minutes), most of it in the front end and the induction, so the target has not been timed as a whole
+     - not in CI yet, and it fails until ``sb_order_coal1`` and ``sb_order_cover`` have been decided. Both now run at ``SB_ENTRIES`` = 16, the smallest power of two at which a merge is possible, and have not been run at that size. On the shared machine the store buffer tasks take about as long as the per-task limit of 600 s or longer (``sb_order_coal0`` took 594 s, ``sb_order_coal1`` was still in its one-step induction after 15 minutes), most of it in the front end and the induction, so the target has not been timed as a whole
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
 
