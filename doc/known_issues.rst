@@ -41,10 +41,10 @@ Checks not run yet
 
    * - Check
      - State
-   * - formal proofs, layout (``make pnr``) and equivalence of the routed netlist
-     - not written yet. CI runs lint, the tests, the elaboration check and the mutants
    * - line and branch coverage and the cover points (``make coverage``)
      - written, and not yet run over the whole list. No coverage figure or cover point hit has been measured, and none of the new cover points has been seen hit in either simulator. A smoke test with the cover checker bound passes in the simulator. Verilator elaborates the five shipped builds with it, and no Verilator run with coverage has finished. The target is not part of the CI command yet
+   * - ``make formal``
+     - not in CI yet, and it fails until ``sb_order_coal1`` and ``sb_order_cover`` have been decided. Both now run at ``SB_ENTRIES`` = 16, the smallest power of two at which a merge is possible, and have not been run at that size. On the shared machine the store buffer tasks take about as long as the per-task limit of 600 s or longer (``sb_order_coal0`` took 594 s, ``sb_order_coal1`` was still in its one-step induction after 15 minutes), most of it in the front end and the induction, so the target has not been timed as a whole
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
    * - Verilator runs of the ``ctrl_`` tests, ``coalesce_drain_commit``, the redispatch rounds of ``mdp_redispatch``, the ``_nocoal`` lines and the speculative random tests with merging on
