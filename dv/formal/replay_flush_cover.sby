@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . replay_flush.sv chl_replay.v chl_pick_oldest.v
+prep -top replay_flush
+
+[files]
+replay_flush.sv
+../../rtl/chl_replay.v
+../../rtl/chl_pick_oldest.v
+../../rtl/include/chl_defs.vh
+../../rtl/include/chl_age.vh

@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . replay_progress.sv chl_replay.v chl_pick_oldest.v
+prep -top replay_progress
+
+[files]
+replay_progress.sv
+../../rtl/chl_replay.v
+../../rtl/chl_pick_oldest.v
+../../rtl/include/chl_defs.vh
+../../rtl/include/chl_age.vh
