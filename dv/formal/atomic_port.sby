@@ -1,5 +1,6 @@
 [options]
 mode prove
+depth 4
 
 [engines]
 smtbmc yices

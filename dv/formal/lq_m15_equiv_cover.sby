@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 6
+depth 4
 
 [engines]
 smtbmc bitwuzla

@@ -170,7 +170,6 @@ module replay_flush (
   reg [LQ_ENTRIES*ROB_POS_W-1:0] pending_rob;
   reg held;
   reg [ROB_POS_W-1:0] held_rob;
-  reg [LQ_ENTRIES-1:0] any_order;
 
   always @(posedge clk) begin
     pending <= init ? {LQ_ENTRIES{1'b0}} : candidate & ~lq_kill;

@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 5
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . lq_search.sv chl_lq.v
+prep -top lq_search
+
+[files]
+lq_search.sv
+../../rtl/chl_lq.v
+../../rtl/include/chl_defs.vh
+../../rtl/include/chl_age.vh
