@@ -191,7 +191,7 @@ module replay_flush (
     for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_check
       wire [ROB_POS_W-1:0] rob_before = pending_rob[e*ROB_POS_W+:ROB_POS_W];
 
-      always @(posedge clk) begin
+      always @(*) begin
         if (!init) begin
           // a store-load candidate that survives the cycle is requested at a3
           if (pending_store[e]) assert (fr_valid && at_or_older(fr_rob, rob_before));
@@ -201,7 +201,7 @@ module replay_flush (
         end
       end
 
-      always @(posedge clk) begin
+      always @(*) begin
         if (!init) begin
           cover (pending_store[e] && held && rob_older(rob_before, held_rob));
         end
@@ -209,7 +209,7 @@ module replay_flush (
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (!init) begin
       // a request not cancelled by a flush stays, at the same or an older position
       if (held) assert (fr_valid && at_or_older(fr_rob, held_rob));
