@@ -520,17 +520,17 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
    * - a store-load candidate of the A2 filter that no flush of its own cycle kills is requested in A3: ``fr_valid`` is high and ``fr_rob`` is its position or an older one
      - ``replay_flush``
      - smtbmc bitwuzla
-     - proved, k-induction of depth 4
+     - proved, k-induction of depth 2
      - 40 s
    * - the request of each cycle is at or older than every candidate of any cause of the cycle before that survived that cycle's flush, so the held request is never younger than a pending candidate
      - ``replay_flush``
      - smtbmc bitwuzla
-     - proved, k-induction of depth 4
+     - proved, k-induction of depth 2
      - (same task)
    * - a held request that no flush cancels stays valid at the same or an older position
      - ``replay_flush``
      - smtbmc bitwuzla
-     - proved, k-induction of depth 4
+     - proved, k-induction of depth 2
      - (same task)
    * - a load that is ready in four cycles in a row, none of them with a flush or a bounce, is picked in one of them
      - ``replay_progress``
@@ -563,12 +563,12 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - every cover reached within depth 5, 5, 5, 5 and 4
      - see below
 
-The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. A store address transferred in cycle N is in A1 in N+1, which the SQ registers and no task here proves. The two proofs then give the candidate in N+2 and ``fr_valid`` in N+3, unless a flush in N+2 kills the load. A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
+The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. A store address transferred in cycle N is in A1 in N+1, which the SQ registers and no task here proves. The two proofs then give the candidate in N+2 and ``fr_valid`` in N+3, unless a flush in N+1 or N+2 kills the load. A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
 
 The progress bound is ``LQ_ENTRIES`` / 2 = 4 cycles. The progress harness treats ``lq_waiting`` as the ready vector and gives the LQ and load pipe behaviour as rules: a picked load does not wait in the four cycles after its pick, unless its pick is bounced in the next cycle, when it may wait again from the cycle after the bounce. Each pipe bounces at most every other cycle, and only a pick of the cycle before. The LQ head moves forward only and never past a load that waits or is in the pipe. A ready load is passed over only when two older loads are picked, and no older load can be picked twice within four cycles without a bounce, so the seven older entries fill at most seven of the eight picks in four cycles. The bound is tight (the cover of three cycles passed over is reached). A bounce lets an older load be picked again two cycles later, which lengthens the wait of a younger one, and a flush cycle makes no pick. Neither is bounded by the harness. The bound holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the full and reduced sizes the rules allow ten older loads that keep replaying to take every pick, so no fixed bound follows from them there. The oldest ready load is always picked (``a_oldest`` in the replay checker).
 
 The atomic harness assumes only that a response comes for a request transferred in an earlier cycle and not yet answered.
 
-Mutant m15 resets the wait argument to all ones instead of zero. It is not equivalent at the ports of ``chl_lq`` alone: ``lq_wait_arg`` differs for every entry from the first cycle after reset until the entry first waits on an S3 result, and ``lq_link_mask`` differs once an entry is allocated with a mask in which bit 0 and bit ``SQ_ENTRIES`` - 1 differ. Only ``chl_replay`` reads these two vectors, and it reads them only for an entry that waits with a kind other than WAIT_NONE, where the two tasks prove them equal and the outputs of ``chl_replay`` identical. The LQ and replay pair is therefore equivalent with and without the fault for every input sequence from reset, and no test at the ports of ``chl_lsq`` can tell them apart. The faulty copy is made at run time by ``mutant_copy.sh`` from the old and new text of the row. The registers without a reset are assumed to power up alike in both copies.
+Mutant m15 resets the wait argument to all ones instead of zero. It is not equivalent at the ports of ``chl_lq`` alone: ``lq_wait_arg`` differs for every entry from the first cycle after reset until the entry first waits on an S3 result, and ``lq_link_mask`` differs once an entry is allocated with a mask in which bit 0 and bit ``SQ_ENTRIES`` - 1 differ. In ``chl_lsq`` only ``chl_replay`` reads these two vectors, and it reads them only for an entry that waits with a kind other than WAIT_NONE, where the two tasks prove them equal and the outputs of ``chl_replay`` identical. The LQ and replay pair is therefore equivalent with and without the fault for every input sequence from reset, and no test at the ports of ``chl_lsq`` can tell them apart. The faulty copy is made at run time by ``mutant_copy.sh`` from the old and new text of the row. The registers without a reset are assumed to power up alike in both copies.
 
 The same properties run in every test of both simulators as concurrent assertions: ``a_fr_covers`` and ``a_pick_within`` in the replay checker, ``a_arg_written`` in the LQ checker, and ``request_after_response`` and ``sc_amo_at_head`` beside ``one_in_flight`` in the atomic checker. ``a_pick_within`` ends a run at a flush or when a load is picked again within ``LQ_ENTRIES`` / 2 cycles, which keeps it valid at every size.
