@@ -222,6 +222,27 @@ module chl_atomic_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
       head_at_rob_head && head_needs_drain && !sb_empty);
 
+  // port order and the head rule for every new request
+  logic request_waiting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) request_waiting <= 1'b0;
+    else request_waiting <= l1at_req_valid && !l1at_req_ready;
+  end
+
+  request_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1at_rsp_valid |=> !(l1at_req_valid && !request_waiting))
+  else $error("chl_atomic: request raised in the cycle after a response");
+
+  sc_amo_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l1at_req_valid && !request_waiting &&
+      (l1at_req_kind == ATOM_SC || l1at_req_kind == ATOM_AMO) |->
+      $past(head_at_rob_head && sb_empty &&
+            (head_kind == KIND_SC || head_kind == KIND_AMO)))
+  else $error("chl_atomic: sc or amo started away from the rob head or with the store buffer busy");
+
 endmodule
 
 bind chl_atomic chl_atomic_chk #(

@@ -905,6 +905,29 @@ module chl_lq_chk (
     end
   endgenerate
 
+  // a wait that reads the argument was entered through s3, which wrote the argument
+  logic [LQ_ENTRIES-1:0] arg_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arg_written <= '0;
+    end else begin
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        if (alloc0[entry] || alloc1[entry]) arg_written[entry] <= 1'b0;
+        else if (wait0[entry] || wait1[entry]) arg_written[entry] <= 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_argument
+      a_arg_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        lq_waiting[e] && kind[e] != WAIT_NONE |-> arg_written[e])
+      else $error("chl_lq: entry %0d waits on kind %0d with an argument no wait wrote", e, kind[e]);
+    end
+  endgenerate
+
 endmodule
 
 bind chl_lq chl_lq_chk #(

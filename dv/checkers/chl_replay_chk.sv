@@ -430,6 +430,65 @@ module chl_replay_chk (
     end
   endgenerate
 
+  // every surviving candidate is covered by the request of the next cycle
+  logic [LQ_ENTRIES-1:0] pending;
+
+  always_comb begin
+    pending = (lq_sl_cand | lq_ll_cand0 | lq_ll_cand1 | lq_acq_cand) & ~lq_kill;
+  end
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_pending
+      a_fr_covers :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        pending[e] |=> fr_valid && (fr_rob == $past(lq_rob[e*ROB_POS_W+:ROB_POS_W]) ||
+          rob_older(fr_rob, $past(lq_rob[e*ROB_POS_W+:ROB_POS_W]))))
+      else $error("chl_replay: flush request %h is younger than candidate %0d of the cycle before",
+                  fr_rob, e);
+    end
+  endgenerate
+
+  // A ready load is passed over only for two older picks a cycle, so in a run without a flush
+  // and without a load picked twice it is picked within LQ_ENTRIES / 2 cycles. A load picked again
+  // within that many cycles (a bounce, or a short wait at full size) ends every run.
+  localparam int PASS_LIMIT = (LQ_ENTRIES + 1) / 2;
+
+  int since_pick[LQ_ENTRIES];
+  int passed_over[LQ_ENTRIES];
+  logic quick_return;
+
+  always_comb begin
+    quick_return = (rp_lp0_pick && since_pick[rp_lp0_pick_idx] < PASS_LIMIT) ||
+        (rp_lp1_pick && since_pick[rp_lp1_pick_idx] < PASS_LIMIT);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        since_pick[entry] <= PASS_LIMIT;
+        passed_over[entry] <= 0;
+      end
+    end else begin
+      for (int entry = 0; entry < LQ_ENTRIES; entry++) begin
+        logic picked;
+        picked = (rp_lp0_pick && rp_lp0_pick_idx == entry[LQ_IDX_W-1:0]) ||
+            (rp_lp1_pick && rp_lp1_pick_idx == entry[LQ_IDX_W-1:0]);
+        if (picked) since_pick[entry] <= 0;
+        else if (since_pick[entry] < PASS_LIMIT) since_pick[entry] <= since_pick[entry] + 1;
+        if (ready[entry] && !picked && !fl_valid && !quick_return) passed_over[entry] <= passed_over[entry] + 1;
+        else passed_over[entry] <= 0;
+      end
+    end
+  end
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_progress
+      a_pick_within :
+      assert property (@(posedge clk) disable iff (!rst_n) passed_over[e] < PASS_LIMIT)
+      else $error("chl_replay: ready entry %0d passed over for %0d cycles", e, passed_over[e]);
+    end
+  endgenerate
+
 endmodule
 
 bind chl_replay chl_replay_chk #(
