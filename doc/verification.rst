@@ -502,7 +502,7 @@ Formal
 Flush requests, progress and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``SQ_ENTRIES`` = 4, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64, holds ``rst_n`` low in the first cycle only, and drives every other input freely within the rules listed below. Each task is one ``.sby`` file, run by ``make formal`` with ``dv/formal`` as the working folder. The times are wall times of ``sby -f`` on the task alone. A task ending in ``_cover`` runs the cover statements of the harness of the same name and passes only when every one is reached, which shows that the antecedents of its properties occur.
+Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``SQ_ENTRIES`` = 4, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64, holds ``rst_n`` low in the first cycle only, and drives every other input freely within the rules listed below. Each task is one ``.sby`` file, run by ``make formal`` with ``dv/formal`` as the working folder. The times are wall times of ``sby -f`` on one task at a time, measured while the machine was heavily loaded by other jobs. On an idle machine ``replay_progress`` took 3 s, ``lq_m15_equiv`` 72 s and ``replay_flush_cover`` 12 s. A task ending in ``_cover`` runs the cover statements of the harness of the same name and passes only when every one is reached, which shows that the antecedents of its properties occur.
 
 .. list-table::
    :header-rows: 1
@@ -516,12 +516,12 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - ``lq_search``
      - smtbmc bitwuzla
      - proved, k-induction of depth 3
-     - 50 s
+     - 17 s
    * - a store-load candidate of the A2 filter that no flush of its own cycle kills is requested in A3: ``fr_valid`` is high and ``fr_rob`` is its position or an older one
      - ``replay_flush``
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
-     - 40 s
+     - 91 s
    * - the request of each cycle is at or older than every candidate of any cause of the cycle before that survived that cycle's flush, so the held request is never younger than a pending candidate
      - ``replay_flush``
      - smtbmc bitwuzla
@@ -536,12 +536,12 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - ``replay_progress``
      - smtbmc yices
      - proved, k-induction of depth 3
-     - 5 s
+     - 54 s
    * - the atomic port never raises a request while one is outstanding (from its transfer up to and including its response), nor in the cycle after a response
      - ``atomic_port``
      - smtbmc yices
      - proved, k-induction of depth 4
-     - 3 s
+     - 4 s
    * - an SC or AMO request is raised only in the cycle after the op was the SQ head at ``rob_head`` with the store buffer empty and no flush
      - ``atomic_port``
      - smtbmc yices
@@ -551,17 +551,17 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - ``lq_m15_equiv``
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
-     - 75 s
+     - 160 s
    * - ``chl_replay`` fed with those two vectors from either copy gives equal outputs
      - ``replay_m15_equiv``
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
-     - 15 s
+     - 12 s
    * - covers of the harnesses above
      - ``lq_search_cover``, ``replay_flush_cover``, ``replay_progress_cover``, ``atomic_port_cover``, ``lq_m15_equiv_cover``
      - smtbmc yices
      - every cover reached within depth 5, 5, 5, 5 and 4
-     - see below
+     - 20 s, 14 s, 123 s, 6 s and 87 s
 
 The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. A store address transferred in cycle N is in A1 in N+1, which the SQ registers and no task here proves. The two proofs then give the candidate in N+2 and ``fr_valid`` in N+3, unless a flush in N+1 or N+2 kills the load. A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
 
