@@ -5,6 +5,7 @@ SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
 SYNTH_PARAMS =
 SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback commit mdp
 SYNTH_MACROS = $(RAM_MACROS)
+SYNTH_STAGES =
 
 # every report must hold its section, so that a renamed register or a refused run cannot pass
 .PHONY: synth
@@ -12,8 +13,8 @@ SYNTH_MACROS = $(RAM_MACROS)
 synth:
 	@test -d "$(SYNTH_PLATFORM)/lib/NLDM" || { echo "no ASAP7 platform in '$(SYNTH_PLATFORM)'" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	@rm -f $(SYNTH_DIR)/*.txt $(SYNTH_DIR)/record.json $(SYNTH_DIR)/$(TOP).v
-	SYNTH_MACROS="$(SYNTH_MACROS)" $(SYNTH) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl $(TOP) $(RTL_LIST) $(SYNTH_SDC) \
+	@rm -rf $(SYNTH_DIR)/*.txt $(SYNTH_DIR)/record.json $(SYNTH_DIR)/$(TOP).v $(SYNTH_DIR)/reference.* $(SYNTH_STAGES)
+	SYNTH_MACROS="$(SYNTH_MACROS)" SYNTH_STAGES="$(SYNTH_STAGES)" $(SYNTH) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl $(TOP) $(RTL_LIST) $(SYNTH_SDC) \
 	  $(SYNTH_PLATFORM) $(SYNTH_DIR) $(JOBS) $(SYNTH_PARAMS) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -q '"end": "pass"' $(SYNTH_DIR)/record.json

@@ -41,7 +41,15 @@ set_design_rules -no_loops -same_polarity
 set_reset_inputs rst_n
 set_thread_count $threads
 read_sdc $sdc_file
-synthesize
+
+# the equivalence checker takes the stages as hints, and the reference of the same sources
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  file mkdir $::env(SYNTH_STAGES)
+  synthesize -stages $::env(SYNTH_STAGES)
+  write_reference -findings $out_dir/reference.found $out_dir/reference.v
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
