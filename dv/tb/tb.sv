@@ -161,6 +161,10 @@ module tb;
 
   always @(posedge clk) cyc <= cyc + 1;
 
+`ifdef CHL_NETLIST
+  // a netlist has its sizes built in and takes no parameters
+  chl_lsq u_dut (.*);
+`else
   chl_lsq #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -169,6 +173,7 @@ module tb;
       .MDP_EN(MDP_EN),
       .SB_COALESCE(SB_COALESCE)
   ) u_dut (.*);
+`endif
 
   tb_rob u_rob (.*);
   tb_agu u_agu (.*);

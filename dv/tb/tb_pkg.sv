@@ -4,11 +4,17 @@ package tb_pkg;
   localparam int LQ_ENTRIES = 16;
   localparam int SQ_ENTRIES = 8;
   localparam int SB_ENTRIES = 4;
-  localparam int MDP_ENTRIES = 64;
 `else
   localparam int LQ_ENTRIES = 96;
   localparam int SQ_ENTRIES = 64;
   localparam int SB_ENTRIES = 16;
+`endif
+  // the layout build keeps the full predictor table beside the reduced queues
+`ifdef CHL_MDP_ENTRIES
+  localparam int MDP_ENTRIES = `CHL_MDP_ENTRIES;
+`elsif CHL_REDUCED
+  localparam int MDP_ENTRIES = 64;
+`else
   localparam int MDP_ENTRIES = 1024;
 `endif
 `ifdef CHL_MDP_EN
