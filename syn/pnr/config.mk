@@ -1,0 +1,27 @@
+export PLATFORM = asap7
+export DESIGN_NAME = chl_lsq
+export DESIGN_NICKNAME = chl_lsq_reduced
+
+export SDC_FILE = $(dir $(DESIGN_CONFIG))chl_lsq_pnr.sdc
+
+# predictor table macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.62
+
+# hooks
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_figures.tcl

@@ -1,0 +1,27 @@
+# slack of each corner on the extracted wires
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/6_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/6_hold_$corner.rpt
+}
+
+# signal nets between two or more pins that carry no wire
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set handle [open $::env(REPORTS_DIR)/6_wiring.rpt w]
+puts $handle "signal nets $signal_nets"
+puts $handle "unrouted nets $unrouted"
+close $handle

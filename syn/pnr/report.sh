@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# usage: report.sh FLOW_DIR DESIGN_NICKNAME
+# prints the figures of a finished layout and fails on a missing report, an unread figure or a missed check
+set -euo pipefail
+flow=$1 design=$2
+reports=$flow/reports/asap7/$design/base
+logs=$flow/logs/asap7/$design/base
+corners="WC BC"
+failed=0
+
+die() {
+  echo "report: $*" >&2
+  exit 2
+}
+
+miss() {
+  echo "missed: $*"
+  failed=1
+}
+
+# one number from a metrics file of the flow
+metric() {
+  local file=$1 key=$2 value
+  [ -f "$file" ] || die "no $file"
+  value=$(grep -o "\"$key\": *[-0-9.eE+]*" "$file" | head -n 1 | sed 's/.*: *//')
+  [[ $value =~ ^-?[0-9.]+([eE][-+]?[0-9]+)?$ ]] || die "no figure $key in $file"
+  echo "$value"
+}
+
+# worst slack of a path report
+slack() {
+  local file=$1 value
+  [ -f "$file" ] || die "no $file"
+  value=$(sed -n 's/^ *\(-\{0,1\}[0-9.]*\) *slack (\(MET\|VIOLATED\)).*/\1/p' "$file" | head -n 1)
+  [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || die "no slack in $file"
+  echo "$value"
+}
+
+# timing at each corner
+for corner in $corners; do
+  setup=$(slack "$reports/6_setup_$corner.rpt")
+  hold=$(slack "$reports/6_hold_$corner.rpt")
+  printf '%-3s worst setup slack %9s ps, worst hold slack %9s ps\n' "$corner" "$setup" "$hold"
+  awk -v s="$setup" 'BEGIN { exit !(s < 0) }' && miss "setup at $corner"
+  awk -v h="$hold" 'BEGIN { exit !(h < 0) }' && miss "hold at $corner"
+done
+
+# routing
+drc=$(metric "$logs/5_2_route.json" detailedroute__route__drc_errors)
+[ -f "$reports/6_wiring.rpt" ] || die "no $reports/6_wiring.rpt"
+unrouted=$(sed -n 's/^unrouted nets \([0-9]*\)$/\1/p' "$reports/6_wiring.rpt")
+nets=$(sed -n 's/^signal nets \([0-9]*\)$/\1/p' "$reports/6_wiring.rpt")
+[ -n "$unrouted" ] && [ -n "$nets" ] && [ "$nets" -gt 0 ] || die "no net count in $reports/6_wiring.rpt"
+echo "router violations $drc"
+echo "unrouted nets $unrouted of $nets"
+[ "${drc%.*}" -eq 0 ] || miss "router violations"
+[ "$unrouted" -eq 0 ] || miss "unrouted nets"
+
+# size
+cells=$(metric "$logs/6_report.json" finish__design__instance__count__stdcell)
+macros=$(metric "$logs/6_report.json" finish__design__instance__count__macros)
+area=$(metric "$logs/6_report.json" finish__design__instance__area)
+core=$(metric "$logs/6_report.json" finish__design__core__area)
+utilization=$(metric "$logs/6_report.json" finish__design__instance__utilization)
+echo "cells $cells and $macros macros, area $area um2 in a core of $core um2 (utilization $utilization)"
+
+# run time of the steps
+times=$(grep -h '^Elapsed time: ' "$logs"/*.log | sed 's/^Elapsed time: \([0-9:.]*\)\[.*/\1/')
+[ -n "$times" ] || die "no run time in $logs"
+echo "$times" | awk -F: '
+  !/^[0-9]+(:[0-9]+)*(\.[0-9]+)?$/ { bad = 1 }
+  { seconds = 0; for (i = 1; i <= NF; i++) seconds = seconds * 60 + $i; total += seconds; steps++ }
+  END { if (bad) exit 2; printf "run time %d min %d s over %d steps\n", total / 60, total % 60, steps }' ||
+  die "unread run time in $logs"
+
+[ "$failed" -eq 0 ] || { echo "layout fails"; exit 1; }
+echo "layout passes"
