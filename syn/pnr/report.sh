@@ -18,20 +18,20 @@ miss() {
   failed=1
 }
 
-# one number from a metrics file of the flow
+# one number from a metrics file of the flow, the last of a repeated key as a JSON reader takes it
 metric() {
   local file=$1 key=$2 value
   [ -f "$file" ] || die "no $file"
-  value=$(grep -o "\"$key\": *[-0-9.eE+]*" "$file" | head -n 1 | sed 's/.*: *//')
+  value=$(grep -o "\"$key\": *[-0-9.eE+]*" "$file" | tail -n 1 | sed "s/.*: *//")
   [[ $value =~ ^-?[0-9.]+([eE][-+]?[0-9]+)?$ ]] || die "no figure $key in $file"
   echo "$value"
 }
 
-# worst slack of a path report
+# worst slack of a path report, which holds a path for each path group
 slack() {
   local file=$1 value
   [ -f "$file" ] || die "no $file"
-  value=$(sed -n 's/^ *\(-\{0,1\}[0-9.]*\) *slack (\(MET\|VIOLATED\)).*/\1/p' "$file" | head -n 1)
+  value=$(sed -n 's/^ *\(-\{0,1\}[0-9.]*\) *slack (\(MET\|VIOLATED\)).*/\1/p' "$file" | sort -g | head -n 1)
   [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || die "no slack in $file"
   echo "$value"
 }
@@ -57,12 +57,15 @@ echo "unrouted nets $unrouted of $nets"
 [ "$unrouted" -eq 0 ] || miss "unrouted nets"
 
 # size
+# cells without fillers, taps included
 cells=$(metric "$logs/6_report.json" finish__design__instance__count__stdcell)
 macros=$(metric "$logs/6_report.json" finish__design__instance__count__macros)
-area=$(metric "$logs/6_report.json" finish__design__instance__area)
+cell_area=$(metric "$logs/6_report.json" finish__design__instance__area__stdcell)
+macro_area=$(metric "$logs/6_report.json" finish__design__instance__area__macros)
 core=$(metric "$logs/6_report.json" finish__design__core__area)
-utilization=$(metric "$logs/6_report.json" finish__design__instance__utilization)
-echo "cells $cells and $macros macros, area $area um2 in a core of $core um2 (utilization $utilization)"
+awk -v c="$cells" -v m="$macros" -v a="$cell_area" -v b="$macro_area" -v k="$core" 'BEGIN {
+  printf "cells %d and %d macros, area %.0f um2 (macros %.0f) in a core of %.0f um2, %.0f%% used\n", c, m, a + b, b, k,
+    100 * (a + b) / k }'
 
 # run time of the steps
 times=$(grep -h '^Elapsed time: ' "$logs"/*.log | sed 's/^Elapsed time: \([0-9:.]*\)\[.*/\1/')
