@@ -31,7 +31,7 @@ Parameters
      - 1
      - 1 builds store buffer coalescing, 0 leaves it out
 
-The reduced build used for layout sets ``LQ_ENTRIES`` = 16, ``SQ_ENTRIES`` = 8, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64. Index widths are the ceiling of the base-2 logarithm of the entry count (7, 6 and 4 bits at full size). A pointer is an index plus a wrap bit.
+The reduced build sets ``LQ_ENTRIES`` = 16, ``SQ_ENTRIES`` = 8, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64. The layout build takes the same queue sizes with ``MDP_ENTRIES`` = 1024, so that its predictor table is held in the register-file macros of the RAM wrapper. Index widths are the ceiling of the base-2 logarithm of the entry count (7, 6 and 4 bits at full size). A pointer is an index plus a wrap bit.
 
 Encodings
 ---------

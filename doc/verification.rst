@@ -368,6 +368,13 @@ Builds
 
 The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
 
+Gate-level run
+~~~~~~~~~~~~~~
+
+``make pnr`` runs ``smoke`` (seed 1) on the synthesized netlist of the layout build, in the simulator with the PDK's cell models and without their timing. The file list ``dv/tb_gate.f`` holds the testbench without the bound checkers, which name internal signals that a flat netlist lacks, and the macro model from ``dv/ram``. The make target adds the netlist and the cell models. ``CHL_NETLIST`` instantiates the unit without parameters, and ``CHL_MDP_ENTRIES`` sets the predictor table to 1024 entries beside ``CHL_REDUCED``. Every register of the netlist and every row of the macro model starts unknown.
+
+The module ``tb_known_outputs``, bound into ``tb``, samples the valid and ready outputs of every port (``dp_ready``, ``la0_ready``, ``la1_ready``, ``sa_ready``, ``sd_ready``, ``wb0_valid``, ``wb1_valid``, ``cpl0_valid``, ``cpl1_valid``, ``fr_valid``, ``cm_ready``, the five L1D request valids, ``coh_ready``, ``reg_req_ready`` and ``reg_rsp_valid``) on each falling clock edge from the first reset onward while ``rst_n`` is high, and fails the run on a value other than 0 or 1. The run passes with exit status 0, the pass line of the test, no error and at least one checked cycle.
+
 Reference-simulator traces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
