@@ -2,6 +2,7 @@
 # for the router, so the macros stand in one column at the right edge of the core with their pins
 # facing the cells
 set block [ord::get_db_block]
+set tech [ord::get_db_tech]
 set core [$block getCoreArea]
 set gap [ord::microns_to_dbu 3]
 
@@ -13,9 +14,33 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
 
+# each pin must lie on an M4 track and under an M5 track, or the router reaches it only from the side,
+# where it runs into the macro's own supply wires; all pins share the column and the track pitch
+proc first_signal_pin {master} {
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] eq "SIGNAL"} {
+      set box [lindex [[lindex [$mterm getMPins] 0] getGeometry] 0]
+      return [list [expr {([$box xMin] + [$box xMax]) / 2}] [expr {([$box yMin] + [$box yMax]) / 2}]]
+    }
+  }
+  error "macro [$master getName] has no signal pin"
+}
+
+proc track_at_or_below {tracks value} {
+  set best [lindex $tracks 0]
+  foreach track $tracks {
+    if {$track <= $value} {
+      set best $track
+    }
+  }
+  return $best
+}
+
+set columns [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+set rows [[$block findTrackGrid [$tech findLayer M4]] getGridY]
+
 # column height, then centered on the core
-set column [expr {[llength $macros] - 1}]
-set column [expr {$column * $gap}]
+set column [expr {([llength $macros] - 1) * $gap}]
 foreach inst $macros {
   set column [expr {$column + [[$inst getMaster] getHeight]}]
 }
@@ -23,7 +48,9 @@ set y [expr {([$core yMin] + [$core yMax] - $column) / 2}]
 
 foreach inst $macros {
   set master [$inst getMaster]
-  set x [expr {[$core xMax] - [$master getWidth]}]
+  lassign [first_signal_pin $master] pin_x pin_y
+  set x [expr {[track_at_or_below $columns [expr {[$core xMax] - [$master getWidth] + $pin_x}]] - $pin_x}]
+  set y [expr {[track_at_or_below $rows [expr {$y + $pin_y}]] - $pin_y}]
   place_macro -macro_name [$inst getName] -location [list [ord::dbu_to_microns $x] [ord::dbu_to_microns $y]] \
     -orientation R0
   set y [expr {$y + [$master getHeight] + $gap}]
