@@ -13,7 +13,7 @@ set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
-# rst_n drives the asynchronous clears of every register and has no buffer tree until placement
-# repairs the design, so its recovery checks are left out of floorplan and placement; the hook
-# before clock tree synthesis takes this exception back
+# rst_n drives the asynchronous clears of the control registers and has no buffer tree until the
+# repair after global placement, so its recovery checks are left out of floorplan and placement.
+# The hook before clock tree synthesis takes this exception back, and removal is timed throughout.
 set_false_path -setup -from [get_ports rst_n]
