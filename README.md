@@ -82,7 +82,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,125 and 1,095 in the two simulators (a replaced request counts for both loads) | `make test`, `mdp_loop` |
-| clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +392 ps and hold slack +55 ps, in a layout that has 6 router violations left (see the known issues) | `make pnr` |
+| clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +392 ps and hold slack +55 ps, in a layout of earlier RTL that has 6 router violations left (see the known issues) | `make pnr` |
 | clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,216 ps and hold slack +20 ps, in the same layout | `make pnr` |
 | router violations and unrouted nets, layout build | 0 and 0 | 6 and 0 (of 89,142 nets) | `make pnr` |
 | cells and area, layout build | | 90,790 cells and 4 macros, 12,683 um2 in a core of 21,621 um2, 19 minutes of layout on 4 threads | `make pnr` |
