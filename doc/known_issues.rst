@@ -40,7 +40,7 @@ Checks not run yet
    * - layout, equivalence of the routed netlist and the gate-level run (``make pnr``)
      - run outside CI, on the layout build only (reduced queues, full predictor table). The full design, about 398,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks. It passes on the synthesized netlist of the current RTL
    * - equivalence of the routed netlist
-     - not proved yet. No layout that routes without violations has reached the check. The same job on the synthesized netlist of the layout build ends with exit status 0, with the four macros compared at their pins
+     - not proved yet. No layout that routes without violations has reached the check. The same job on the synthesized netlist of the layout build of the current RTL ends with exit status 0, with the four macros compared at their pins
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
 
