@@ -85,3 +85,4 @@ clean:
 	rm -rf $(BUILD)
 
 include tools/synth.mk
+include tools/pnr.mk

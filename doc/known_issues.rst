@@ -45,6 +45,10 @@ Checks not run yet
      - written, and not yet run over the whole list. No coverage figure or cover point hit has been measured, and none of the new cover points has been seen hit in either simulator. A smoke test with the cover checker bound passes in the simulator. Verilator elaborates the five shipped builds with it, and no Verilator run with coverage has finished. The target is not part of the CI command yet
    * - ``make formal``
      - not in CI yet, and it fails until ``sb_order_coal1`` and ``sb_order_cover`` have been decided. Both now run at ``SB_ENTRIES`` = 16, the smallest power of two at which a merge is possible, and have not been run at that size. On the shared machine the store buffer tasks take about as long as the per-task limit of 600 s or longer (``sb_order_coal0`` took 594 s, ``sb_order_coal1`` was still in its one-step induction after 15 minutes), most of it in the front end and the induction, so the target has not been timed as a whole
+   * - layout, equivalence of the routed netlist and the gate-level run (``make pnr``)
+     - run outside CI, on the layout build only (reduced queues, full predictor table). The full design, about 398,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks. It passes on the synthesized netlist of the current RTL
+   * - equivalence of the routed netlist
+     - not proved yet. No layout that routes without violations has reached the check. The same job on the synthesized netlist of the layout build of the current RTL ends with exit status 0, with the four macros compared at their pins
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
    * - Verilator runs of the ``ctrl_`` tests, ``coalesce_drain_commit``, the redispatch rounds of ``mdp_redispatch``, the ``_nocoal`` lines and the speculative random tests with merging on
@@ -60,5 +64,9 @@ Targets
      - State
    * - line and branch coverage of ``rtl/``, 90% each
      - not measured. ``make coverage`` fails until a run of the list has left a coverage file for every test line
-   * - 400 MHz at the ASAP7 slow corner
-     - not measured after layout. ``make synth`` at full size meets the clock in static timing with 43 ps to spare after a 50 ps setup margin, and its estimate of the layout with 1 ps. Results move by up to about 190 ps between runs on paths that a change does not touch, and the worst path (``dp_ld0_rob`` into the link bits of the LQ entries) was at -42 ps in one earlier run of the same logic, so the margin is not settled until layout. These figures were measured before the predictor's read of the load's set moved from S1 to S0, and ``make synth`` has not completed on the current RTL. No layout has been run
+   * - layout without router violations
+     - missed. Every net is routed, but 6 violations are left on M4 at one pin of a predictor macro, on a net that leaves the pin column of the last macro in a row of four. The macros stood 2 um apart there, and their pins face the neighbouring macro. ``syn/pnr/macros.tcl`` now stands them in one column at the right edge of the core, with their pins toward the cells and on the routing tracks of M4 and M5. A column whose pins were off the M5 tracks still had 26 violations at the pins after seven router iterations, and the layout with the pins on the tracks has not finished yet
+   * - 400 MHz at the ASAP7 slow corner, layout build
+     - met after layout, in the layout with the 6 router violations, whose RTL came before the reduced SQ head port and the predictor read in S0. The worst slack is +392 ps for setup and +55 ps for hold at WC, and +1,216 ps and +20 ps at BC, with extracted wires and a propagated clock. The current RTL has not been laid out. Its synthesis at the layout size meets the clock in static timing with 421 ps to spare after a 50 ps setup margin, and its estimate of the layout with 243 ps
+   * - 400 MHz at the ASAP7 slow corner, full size
+     - not measured after layout. ``make synth`` at full size meets the clock in static timing with 43 ps to spare after a 50 ps setup margin, and its estimate of the layout with 1 ps. Results move by up to about 190 ps between runs on paths that a change does not touch, and the worst path (``dp_ld0_rob`` into the link bits of the LQ entries) was at -42 ps in one earlier run of the same logic, so the margin is not settled until layout. The full size has not been laid out
