@@ -456,10 +456,8 @@ module tb_sq;
       fail($sformatf("head (entry %0d): data %h, expected %h", i, data, m_data[i]));
   endfunction
 
-  // the window holds the six entries from the head of the last cycle, with the data transferred
-  // in that cycle
+  // the window holds the six entries from the head of the last cycle, with the data they held then
   function automatic void expect_window();
-    bit data_fire = sd_valid && sd_ready;
     for (int w = 0; w < SQ_WINDOW; w++) begin
       int i = index_of(head_seq + w);
       win_entry[w] = i;
@@ -469,8 +467,8 @@ module tb_sq;
       win_line[w]  = m_line[i];
       win_start[w] = m_start[i];
       win_end[w]   = m_end[i];
-      win_data[w]  = m_valid[i] && !killed(i) && (m_data_ready[i] || (data_fire && sd_idx == i));
-      win_value[w] = (data_fire && sd_idx == i) ? sd_data : m_data[i];
+      win_data[w]  = m_valid[i] && !killed(i) && m_data_ready[i];
+      win_value[w] = m_data[i];
     end
   endfunction
 

@@ -65,14 +65,19 @@ Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and th
 make lint test elab mutants
 ```
 
-This is the command that CI runs. `make coverage` runs the list as `make test` does and then measures line and branch coverage and the cover points from the Verilator runs (`make test coverage` runs the list once). `make model` runs the protocol models and `make synth` synthesizes the full design; neither is part of CI.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. `make test` compiles each build once in each simulator and runs every line of the test lists on it.
 
-`make formal` runs the formal proofs of [doc/verification.rst](doc/verification.rst) (Formal proofs) in parallel and passes only when every task ends with PASS. The allocation unit's queue and snapshot-mask properties are proved by k-induction at LQ 6 and SQ 4, and the store buffer's drain order and room properties at SB 8 without coalescing. The store buffer task with coalescing is not decided yet, so the target does not pass yet, and no complete run of it has been timed (see the known issues). No task is only bounded.
+These targets run outside CI:
 
-## Measured results
+| Target | What it runs |
+|---|---|
+| `make coverage` | the test lists again with coverage files from the Verilator runs, then line and branch coverage of `rtl/` and the hits of the cover points |
+| `make formal` | every proof task of the formal section of [doc/verification.rst](doc/verification.rst) in parallel, passing only when each ends with PASS |
+| `make model` | the protocol models |
+| `make synth` | synthesis of the full design with its timing reports |
+| `make pnr` | synthesis and layout of the layout build (the reduced queues with the full 1,024-entry predictor table in four register-file macros), the equivalence check of the routed netlist and `smoke` on the synthesized netlist |
 
-The latency and throughput figures are printed by the tests of `make test` with the testbench's L1D model (the test is named beside each), the coverage figures by `make coverage`, and the clock figure by `make synth`.
-This is the command that CI runs. `make model` runs the protocol models, `make synth` synthesizes the full design, and `make pnr` lays out the layout build (the reduced queues with the full 1024-entry predictor table in four register-file macros), checks the routed netlist against the RTL and runs `smoke` on the synthesized netlist. None of them is part of CI.
+Coverage and the formal proofs are not part of CI yet. The known issues say why and what they have measured so far.
 
 ## Measured results
 
