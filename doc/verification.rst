@@ -476,6 +476,80 @@ The assumptions are the port rules of :doc:`interface`. For ``chl_alloc`` they c
 
 The induction is helped by asserted invariants on internal state, which are proved with the properties: for ``chl_alloc`` the index outputs against the tails and the pointer ranges, for ``chl_sb`` the entries, open bits, head pointer, tail pointer and count against the expected entries, the staged head images against the ops they were taken from, and the registered commit count. The expected entries of the store buffer harness sit in a circular buffer of their own, which needs ``SB_ENTRIES`` to be a power of two.
 
+Flush requests, progress and atomics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``SQ_ENTRIES`` = 4, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64, holds ``rst_n`` low in the first cycle only, and drives every other input freely within the rules listed below. Each task is one ``.sby`` file, run by ``make formal`` with ``dv/formal`` as the working folder. The times are wall times of ``sby -f`` on one task at a time, measured while the machine was heavily loaded by other jobs. On an idle machine ``replay_progress`` took 3 s, ``lq_m15_equiv`` 72 s and ``replay_flush_cover`` 12 s. A task ending in ``_cover`` runs the cover statements of the harness of the same name and passes only when every one is reached, which shows that the antecedents of its properties occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Task
+     - Engine
+     - Result
+     - Time
+   * - a store address in A1 that overlaps a younger load which has passed S1 makes that load a store-load candidate in A2, unless in A2 the load waits, leaves for a wait known before the L1D response, or forwarded from a store at least as young as this one
+     - ``lq_search``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 3
+     - 17 s
+   * - a store-load candidate of the A2 filter that no flush of its own cycle kills is requested in A3: ``fr_valid`` is high and ``fr_rob`` is its position or an older one
+     - ``replay_flush``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 2
+     - 91 s
+   * - the request of each cycle is at or older than every candidate of any cause of the cycle before that survived that cycle's flush, so the held request is never younger than a pending candidate
+     - ``replay_flush``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 2
+     - (same task)
+   * - a held request that no flush cancels stays valid at the same or an older position
+     - ``replay_flush``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 2
+     - (same task)
+   * - a load that is ready in four cycles in a row, none of them with a flush or a bounce, is picked in one of them
+     - ``replay_progress``
+     - smtbmc yices
+     - proved, k-induction of depth 3
+     - 54 s
+   * - the atomic port never raises a request while one is outstanding (from its transfer up to and including its response), nor in the cycle after a response
+     - ``atomic_port``
+     - smtbmc yices
+     - proved, k-induction of depth 4
+     - 4 s
+   * - an SC or AMO request is raised only in the cycle after the op was the SQ head at ``rob_head`` with the store buffer empty and no flush
+     - ``atomic_port``
+     - smtbmc yices
+     - proved, k-induction of depth 4
+     - (same task)
+   * - mutant m15 changes no output of ``chl_lq`` except ``lq_wait_arg`` and ``lq_link_mask``, and these two agree for every entry that waits with a kind other than WAIT_NONE
+     - ``lq_m15_equiv``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 2
+     - 160 s
+   * - ``chl_replay`` fed with those two vectors from either copy gives equal outputs
+     - ``replay_m15_equiv``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 2
+     - 12 s
+   * - covers of the harnesses above
+     - ``lq_search_cover``, ``replay_flush_cover``, ``replay_progress_cover``, ``atomic_port_cover``, ``lq_m15_equiv_cover``
+     - smtbmc yices
+     - every cover reached within depth 5, 5, 5, 5 and 4
+     - 20 s, 14 s, 123 s, 6 s and 87 s
+
+The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. A store address transferred in cycle N is in A1 in N+1, which the SQ registers and no task here proves. The two proofs then give the candidate in N+2 and ``fr_valid`` in N+3, unless a flush in N+1 or N+2 kills the load. A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
+
+The progress bound is ``LQ_ENTRIES`` / 2 = 4 cycles. The progress harness treats ``lq_waiting`` as the ready vector and gives the LQ and load pipe behaviour as rules: a picked load does not wait in the four cycles after its pick, unless its pick is bounced in the next cycle, when it may wait again from the cycle after the bounce. Each pipe bounces at most every other cycle, and only a pick of the cycle before. The LQ head moves forward only and never past a load that waits or is in the pipe. A ready load is passed over only when two older loads are picked, and no older load can be picked twice within four cycles without a bounce, so the seven older entries fill at most seven of the eight picks in four cycles. The bound is tight (the cover of three cycles passed over is reached). A bounce lets an older load be picked again two cycles later, which lengthens the wait of a younger one, and a flush cycle makes no pick. Neither is bounded by the harness. The bound holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the full and reduced sizes the rules allow ten older loads that keep replaying to take every pick, so no fixed bound follows from them there. The oldest ready load is always picked (``a_oldest`` in the replay checker).
+
+The atomic harness assumes only that a response comes for a request transferred in an earlier cycle and not yet answered.
+
+Mutant m15 resets the wait argument to all ones instead of zero. It is not equivalent at the ports of ``chl_lq`` alone: ``lq_wait_arg`` differs for every entry from the first cycle after reset until the entry first waits on an S3 result, and ``lq_link_mask`` differs once an entry is allocated with a mask in which bit 0 and bit ``SQ_ENTRIES`` - 1 differ. In ``chl_lsq`` only ``chl_replay`` reads these two vectors, and it reads them only for an entry that waits with a kind other than WAIT_NONE, where the two tasks prove them equal and the outputs of ``chl_replay`` identical. The LQ and replay pair is therefore equivalent with and without the fault for every input sequence from reset, and no test at the ports of ``chl_lsq`` can tell them apart. The faulty copy is made at run time by ``mutant_copy.sh`` from the old and new text of the row. The registers without a reset are assumed to power up alike in both copies.
+
+The same properties run in every test of both simulators as concurrent assertions: ``a_fr_covers`` and ``a_pick_within`` in the replay checker, ``a_arg_written`` in the LQ checker, and ``request_after_response`` and ``sc_amo_at_head`` beside ``one_in_flight`` in the atomic checker. ``a_pick_within`` ends a run at a flush or when a load is picked again within ``LQ_ENTRIES`` / 2 cycles, which keeps it valid at every size.
+
 Measurements
 ------------
 
@@ -803,80 +877,3 @@ Each failing trace of the protocol models (:doc:`protocol_model`) is a directed 
      - ``model_fence_mark``
    * - a drain and an invalidation of the same line in one cycle, followed by a fence
      - ``model_drain_invalidate``
-
-Formal
-------
-
-Flush requests, progress and atomics
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``SQ_ENTRIES`` = 4, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64, holds ``rst_n`` low in the first cycle only, and drives every other input freely within the rules listed below. Each task is one ``.sby`` file, run by ``make formal`` with ``dv/formal`` as the working folder. The times are wall times of ``sby -f`` on one task at a time, measured while the machine was heavily loaded by other jobs. On an idle machine ``replay_progress`` took 3 s, ``lq_m15_equiv`` 72 s and ``replay_flush_cover`` 12 s. A task ending in ``_cover`` runs the cover statements of the harness of the same name and passes only when every one is reached, which shows that the antecedents of its properties occur.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Property
-     - Task
-     - Engine
-     - Result
-     - Time
-   * - a store address in A1 that overlaps a younger load which has passed S1 makes that load a store-load candidate in A2, unless in A2 the load waits, leaves for a wait known before the L1D response, or forwarded from a store at least as young as this one
-     - ``lq_search``
-     - smtbmc bitwuzla
-     - proved, k-induction of depth 3
-     - 17 s
-   * - a store-load candidate of the A2 filter that no flush of its own cycle kills is requested in A3: ``fr_valid`` is high and ``fr_rob`` is its position or an older one
-     - ``replay_flush``
-     - smtbmc bitwuzla
-     - proved, k-induction of depth 2
-     - 91 s
-   * - the request of each cycle is at or older than every candidate of any cause of the cycle before that survived that cycle's flush, so the held request is never younger than a pending candidate
-     - ``replay_flush``
-     - smtbmc bitwuzla
-     - proved, k-induction of depth 2
-     - (same task)
-   * - a held request that no flush cancels stays valid at the same or an older position
-     - ``replay_flush``
-     - smtbmc bitwuzla
-     - proved, k-induction of depth 2
-     - (same task)
-   * - a load that is ready in four cycles in a row, none of them with a flush or a bounce, is picked in one of them
-     - ``replay_progress``
-     - smtbmc yices
-     - proved, k-induction of depth 3
-     - 54 s
-   * - the atomic port never raises a request while one is outstanding (from its transfer up to and including its response), nor in the cycle after a response
-     - ``atomic_port``
-     - smtbmc yices
-     - proved, k-induction of depth 4
-     - 4 s
-   * - an SC or AMO request is raised only in the cycle after the op was the SQ head at ``rob_head`` with the store buffer empty and no flush
-     - ``atomic_port``
-     - smtbmc yices
-     - proved, k-induction of depth 4
-     - (same task)
-   * - mutant m15 changes no output of ``chl_lq`` except ``lq_wait_arg`` and ``lq_link_mask``, and these two agree for every entry that waits with a kind other than WAIT_NONE
-     - ``lq_m15_equiv``
-     - smtbmc bitwuzla
-     - proved, k-induction of depth 2
-     - 160 s
-   * - ``chl_replay`` fed with those two vectors from either copy gives equal outputs
-     - ``replay_m15_equiv``
-     - smtbmc bitwuzla
-     - proved, k-induction of depth 2
-     - 12 s
-   * - covers of the harnesses above
-     - ``lq_search_cover``, ``replay_flush_cover``, ``replay_progress_cover``, ``atomic_port_cover``, ``lq_m15_equiv_cover``
-     - smtbmc yices
-     - every cover reached within depth 5, 5, 5, 5 and 4
-     - 20 s, 14 s, 123 s, 6 s and 87 s
-
-The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. A store address transferred in cycle N is in A1 in N+1, which the SQ registers and no task here proves. The two proofs then give the candidate in N+2 and ``fr_valid`` in N+3, unless a flush in N+1 or N+2 kills the load. A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
-
-The progress bound is ``LQ_ENTRIES`` / 2 = 4 cycles. The progress harness treats ``lq_waiting`` as the ready vector and gives the LQ and load pipe behaviour as rules: a picked load does not wait in the four cycles after its pick, unless its pick is bounced in the next cycle, when it may wait again from the cycle after the bounce. Each pipe bounces at most every other cycle, and only a pick of the cycle before. The LQ head moves forward only and never past a load that waits or is in the pipe. A ready load is passed over only when two older loads are picked, and no older load can be picked twice within four cycles without a bounce, so the seven older entries fill at most seven of the eight picks in four cycles. The bound is tight (the cover of three cycles passed over is reached). A bounce lets an older load be picked again two cycles later, which lengthens the wait of a younger one, and a flush cycle makes no pick. Neither is bounded by the harness. The bound holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the full and reduced sizes the rules allow ten older loads that keep replaying to take every pick, so no fixed bound follows from them there. The oldest ready load is always picked (``a_oldest`` in the replay checker).
-
-The atomic harness assumes only that a response comes for a request transferred in an earlier cycle and not yet answered.
-
-Mutant m15 resets the wait argument to all ones instead of zero. It is not equivalent at the ports of ``chl_lq`` alone: ``lq_wait_arg`` differs for every entry from the first cycle after reset until the entry first waits on an S3 result, and ``lq_link_mask`` differs once an entry is allocated with a mask in which bit 0 and bit ``SQ_ENTRIES`` - 1 differ. In ``chl_lsq`` only ``chl_replay`` reads these two vectors, and it reads them only for an entry that waits with a kind other than WAIT_NONE, where the two tasks prove them equal and the outputs of ``chl_replay`` identical. The LQ and replay pair is therefore equivalent with and without the fault for every input sequence from reset, and no test at the ports of ``chl_lsq`` can tell them apart. The faulty copy is made at run time by ``mutant_copy.sh`` from the old and new text of the row. The registers without a reset are assumed to power up alike in both copies.
-
-The same properties run in every test of both simulators as concurrent assertions: ``a_fr_covers`` and ``a_pick_within`` in the replay checker, ``a_arg_written`` in the LQ checker, and ``request_after_response`` and ``sc_amo_at_head`` beside ``one_in_flight`` in the atomic checker. ``a_pick_within`` ends a run at a flush or when a load is picked again within ``LQ_ENTRIES`` / 2 cycles, which keeps it valid at every size.
