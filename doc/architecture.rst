@@ -257,32 +257,32 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - Slack
    * - S1 search and select
      - S1 byte range register of a load pipe, S2 one-hot select register
-     - +329 ps
+     - +408 ps
    * - reissue pick
      - LQ wait argument, S0 valid register of a reissue
-     - +552 ps
+     - +581 ps
    * - wake-up into the LQ state
-     - ``sd_idx``, LQ entry state
-     - +397 ps
-   * - fill and flush into the LQ state
+     - ``sd_valid``, LQ entry state
+     - +382 ps
+   * - fill into the LQ state
      - ``l1fill_tag``, LQ entry state
-     - +372 ps
-   * - violation pick
-     - S3 register of a load pipe, flush request register
-     - +265 ps
+     - +341 ps
+   * - flush request
+     - ``fl_rob``, flush request cause register
+     - +280 ps
    * - tail rollback
-     - ``fl_rob``, SQ tail register
-     - +319 ps
-   * - commit into the store buffer
-     - ``cm_sq_cnt``, store buffer data register
-     - +64 ps
+     - ``fl_rob``, LQ tail register
+     - +4 ps
+   * - commit into the store buffer (worst of the design)
+     - ``cm_valid``, store buffer mask register
+     - -154 ps
    * - predictor
-     - training write buffer, set of an LQ entry
-     - +528 ps
-   * - allocation into the LQ link bit (worst of the design)
-     - ``dp_ld0_rob``, link bit of an LQ entry
-     - +43 ps
+     - every path from a predictor register
+     - +755 ps
+   * - register to register
+     - SQ head pointer, completion position register
+     - +72 ps
 
-The design has 398,315 cells, 47,611 of them flops, and no latch. The synthesis estimate of the layout meets the clock with 1 ps to spare.
+The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. The commit path missed nothing in an earlier run of the same store buffer logic, which met the clock with 64 ps to spare, and the tail rollback had 319 ps there.
 
 The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. Paths that a change of the RTL does not touch can move by up to about 190 ps from one run to the next, so a slack below that is not settled until layout.

@@ -94,13 +94,17 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,125 and 1,095 in the two simulators (a replaced request counts for both loads) | `make test`, `mdp_loop` |
-| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | not measured yet (figures by unit in the test plan once measured) | `make coverage` |
+| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | not measured (no complete run of the coverage build yet) | `make coverage` |
 | clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +392 ps and hold slack +55 ps, in a layout of earlier RTL that has 6 router violations left (see the known issues) | `make pnr` |
 | clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,216 ps and hold slack +20 ps, in the same layout | `make pnr` |
 | router violations and unrouted nets, layout build | 0 and 0 | 6 and 0 (of 89,142 nets) | `make pnr` |
 | cells and area, layout build | | 90,790 cells and 4 macros, 12,683 um2 in a core of 21,621 um2, 19 minutes of layout on 4 threads | `make pnr` |
 | valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (296 cycles), which passes | `make pnr`, `smoke` |
-| clock, full size, ASAP7 slow corner | 400 MHz | met in static timing with 43 ps to spare (after a 50 ps setup margin) and with 1 ps in the synthesis estimate of the layout, not measured after layout | `make synth` |
+| clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing by 154 ps before repair (1,023 endpoints, all but one on the commit path from `cm_valid` into the store buffer entries, whose logic did not change since a run that met with 43 ps), met with 10 ps to spare in the synthesis estimate of the layout, not measured after layout | `make synth` |
+
+## Release
+
+The block is not released as 1.0. A release needs lint, test, elab, coverage, formal, mutants and `make pnr` to pass with no data corruption or hang among the known issues. What is missing is listed in [the known issues](doc/known_issues.rst): line and branch coverage has not been measured, the formal target does not pass yet because the store buffer proof with coalescing is undecided, neither is part of CI, the layout build still has router violations and no layout of the current RTL, the routed netlist has not been checked for equivalence, and the full-size synthesis misses the clock in static timing before repair.
 
 ## Tools
 
