@@ -293,7 +293,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``ctrl_traffic``
      - 4,000 random ops from reset on 2 to 4 lines and the page-boundary lines, 55% stores, 10% misaligned and 0.8% line-crossing accesses, 30% late store addresses, flushes in 0.6% of cycles, invalidations, lane 0 stalled in 30 to 70% of cycles, PCs from a pool of eight and MDP_CLEAR at 500 to 3,000. CTRL is written every 10 to 150 cycles, or in the next cycle in 15% of the writes, and each of CONSERVATIVE, MDP_DISABLE and COALESCE_DISABLE flips at a write with a chance of 40%, and at least 5 times in the run. The scoreboard follows each write from the cycle after it, for merges and for the conservative check. A load whose first S1 was in conservative mode must also write back no earlier than 4 cycles after the last older store address that it did not have at that S1. Once every load allocated before a write that sets MDP_DISABLE has left, PRED_WAIT is read, and it must read the same just before the write that clears the bit. At the end the run must show loads held in conservative mode and store-load requests, with the predictor PRED_WAIT above 0 and at least one such window (without it PRED_WAIT at 0), and where merges are possible at least one merge
    * - ``ctrl_traffic_speculative``
-     - ``ctrl_traffic`` with CONSERVATIVE left at 0 and no check that conservative mode was reached. It keeps MDP_DISABLE and COALESCE_DISABLE under test in every build, because ``ctrl_traffic`` stops at the failure listed in the known issues on most seeds
+     - ``ctrl_traffic`` with CONSERVATIVE left at 0 and no check that conservative mode was reached, so that MDP_DISABLE and COALESCE_DISABLE are also flipped under traffic with speculation on in every build
    * - ``rand_coalesce_spec``
      - ``rand_mixed_spec`` with merging on. At least one merge must occur
    * - ``rand_coalesce_dense_spec``
