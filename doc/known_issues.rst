@@ -57,7 +57,7 @@ Targets
    * - line and branch coverage of ``rtl/``, 90% each
      - not measured. ``make coverage`` fails until a run of the list has left a coverage file for every test line
    * - layout without router violations
-     - missed. Every net is routed, but 6 violations are left on M4 at one pin of a predictor macro, on a net that leaves the pin column of the last macro in a row of four. The macros stood 2 um apart there, and their pins face the neighbouring macro. ``syn/pnr/macros.tcl`` now stands them in one column at the right edge of the core, with their pins toward the cells and on the routing tracks of M4 and M5. A column whose pins were off the M5 tracks still had 26 violations at the pins after seven router iterations, and the layout with the pins on the tracks has not finished yet
+     - missed. The best layout, of the RTL before the reduced SQ head port and the predictor read in S0, with the macros placed by the flow's own placer, routes every net and leaves 6 violations on M4 at one pin of a predictor macro. The current RTL has been laid out twice and leaves more. With the macros in one column at the right edge of the core and their pins on the M4 and M5 tracks (``syn/pnr/macros.tcl``, the committed setting), the router stops with 1,311 violations after five rounds and unrouted nets. With the flow's own macro placement it ends with 349 violations after four rounds, and the final report refuses the parasitics because of 47 shorts. In every case the violations lie at the pins of the register-file macros, so the pin access of the macros, not congestion of the cells, is what the next attempt must solve
    * - 400 MHz at the ASAP7 slow corner, layout build
      - met after layout, in the layout with the 6 router violations, whose RTL came before the reduced SQ head port and the predictor read in S0. The worst slack is +392 ps for setup and +55 ps for hold at WC, and +1,216 ps and +20 ps at BC, with extracted wires and a propagated clock. The current RTL has not been laid out. Its synthesis at the layout size meets the clock in static timing with 421 ps to spare after a 50 ps setup margin, and its estimate of the layout with 243 ps
    * - 400 MHz at the ASAP7 slow corner, full size
