@@ -38,7 +38,7 @@ Checks not run yet
    * - line and branch coverage and the cover points (``make coverage``)
      - written and not yet run over the whole list, so it is not part of CI. The Verilator builds with line and user coverage did not finish compiling on a shared machine, and the script has only been run on small coverage files made by hand, on which it merges, parses and fails as it should. No coverage figure and no cover point hit has been measured. The cover checker is bound in every test of ``make test`` in both simulators, so its points compile and run, but their hits are counted only by the coverage build. ``make test`` writes no coverage files, and ``make coverage`` runs the list again with them
    * - ``make formal``
-     - not in CI yet, and it fails until ``sb_order_coal1`` and ``sb_order_cover`` have been decided. Both now run at ``SB_ENTRIES`` = 16, the smallest power of two at which a merge is possible, and have not been run at that size. On the shared machine the store buffer tasks take about as long as the per-task limit of 600 s or longer (``sb_order_coal0`` took 594 s, ``sb_order_coal1`` was still in its one-step induction after 15 minutes), most of it in the front end and the induction, so the target has not been timed as a whole
+     - not in CI yet, because it fails while ``sb_order_coal1`` is undecided. At ``SB_ENTRIES`` = 16, the smallest power of two at which a merge is possible, its base case passes and its induction had not been decided after 10 minutes, when the run was stopped. ``sb_order_cover`` passes at that size in 76 s and reaches every cover, merges included. Every other task is proved or covered (see the test plan), but ``make formal`` has not been timed as a whole on an idle machine
    * - layout, equivalence of the routed netlist and the gate-level run (``make pnr``)
      - run outside CI, on the layout build only (reduced queues, full predictor table). The full design, about 398,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks. It passes on the synthesized netlist of the current RTL
    * - equivalence of the routed netlist

@@ -466,11 +466,11 @@ Formal proofs
      - ``alloc_queues_cover``, ``sb_order_cover``
      - ``c_flush_all``, ``c_alloc_in_commit``, ``c_lanes_full``, ``c_merge``, ``c_merge_both_stores``
      - smtbmc, Bitwuzla
-     - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` not run yet
+     - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` covered at 16 entries in 76 s
 
 The times were taken on a shared machine whose load average was about 100 on eight cores, so they are far above those of an idle machine. ``alloc_queues`` took 93 s alone. In one run of ``make formal JOBS=3``, ``alloc_queues_cover`` took 219 s and ``sb_order_coal0`` 594 s, most of it in the front end and in the one-step induction. Whether the store buffer tasks meet the budget of the target on an idle machine has not been measured. ``sb_order_coal1`` and ``sb_order_cover`` then ran at 8 entries: the first had not been decided after 15 minutes, and the second reached two of its five covers by depth 10 and none of the three merge covers. No complete run of ``make formal`` has been timed.
 
-``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. ``sb_order_coal0`` runs ``chl_sb`` with ``SB_ENTRIES`` = 8 and ``SB_COALESCE`` = 0. A commit needs four free entries and a merge four older entries, so a merge needs at least nine entries, and ``sb_order_coal1`` and ``sb_order_cover`` run with ``SB_ENTRIES`` = 16. A cover run at 8 entries reached no merge, which is how this was found, and the runs at 16 entries have not been made yet.
+``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. ``sb_order_coal0`` runs ``chl_sb`` with ``SB_ENTRIES`` = 8 and ``SB_COALESCE`` = 0. A commit needs four free entries and a merge four older entries, so a merge needs at least nine entries, and ``sb_order_coal1`` and ``sb_order_cover`` run with ``SB_ENTRIES`` = 16. A cover run at 8 entries reached no merge, which is how this was found. At 16 entries ``sb_order_cover`` reaches every cover, and the induction of ``sb_order_coal1`` had not been decided after 10 minutes.
 
 The assumptions are the port rules of :doc:`interface`. For ``chl_alloc`` they come from Dispatch, Commit and ROB head, Flush request and flush, and Encodings: slot 1 only with slot 0, slot 0 older than slot 1, every op of a group younger than every live op, no dispatch in a flush cycle, at most two commits of each kind and no more than the queue holds, no flush older than a committing op, and every live ROB position and the flush position within 256 positions of the oldest live op. The harness keeps the valid bits, ROB positions and mask rows as :doc:`architecture` (Ages and snapshot masks, Flush) says the LQ and the SQ keep them, and forms the kill vectors from the ROB positions. The proof therefore covers ``chl_alloc`` and not the entry logic of ``chl_lq`` and ``chl_sq``, which the checkers watch in simulation. For ``chl_sb`` they come from Commit and ROB head, L1D store lanes and Coalescing: at most two SQ ops a commit, committed ops of kinds 1 to 6, committed stores of 1, 2, 4 or 8 bytes whose range is split exactly when it leaves the line, ``l1st1_ready`` only with ``l1st0_ready``, and no commit in the first two cycles after reset, before an op can have been allocated. The SQ head window is free in every cycle, and the ops that commit in cycle N are those that the window of cycle N-1 holds past the commits of cycles N-2 and N-1, which is the window contract of :doc:`architecture` (Commit and store buffer). An image taken from any other cycle's window would therefore fail. COALESCE_DISABLE and both lane readies are free in every cycle, and the load searches, which change no state, are held idle.
 
