@@ -194,7 +194,7 @@ The ROB commits up to two loads and two SQ ops a cycle. ``cm_ready`` is a regist
 
 The images are built a cycle ahead of the commit, from a copy of the SQ head that is registered one more cycle earlier. In every cycle the SQ registers the six entries from its head, which hold the four entries from the head of the next cycle whether zero, one or two SQ ops commit. Store data needs no path of its own into the window. Data transferred in cycle M reaches the entry at the end of M, the store's completion is output in M+2 at the earliest, and the ROB commits it no earlier than M+3, by which time the window has read the entry. The buffer registers the commit count of each cycle, and in the next cycle it uses that count to pick the four window entries from the new head. It builds the images of all four and, at the end of the cycle, registers the images of the two entries that will be at the head in the next cycle, chosen by the number of SQ ops that commit in this cycle. The decode of the head pointer and the 64-entry read therefore end in the window registers, and the image stage starts from registers.
 
-A store commits no earlier than two cycles after its data transfer and three cycles after its address transfer. The copy used for a commit in cycle N is registered at the end of cycle N-2, so it holds the address from the entry and the data from the entry or the port. An op allocated in cycle N-2 or later cannot commit in cycle N either, so a stale copy is never used. The commit cycle holds the merge compare, the allocation and the entry write.
+A store completes no earlier than two cycles after its data transfer and three cycles after its address transfer, and it commits only after its completion. The copy used for a commit in cycle N is registered at the end of cycle N-2, so it holds the address and the data from the entry. An op allocated in cycle N-2 or later cannot commit in cycle N either, so a stale copy is never used. The commit cycle holds the merge compare, the allocation and the entry write.
 
 Doublewords that do not merge are written into consecutive entries from the tail, in commit order. A commit writes only free entries and merges only into valid ones, so the valid bit of an entry selects between the two sources ahead of the late write and merge decisions.
 
