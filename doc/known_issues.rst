@@ -54,6 +54,8 @@ Targets
 
    * - Target
      - State
+   * - CI (``.ci/run``) within half an hour on eight cores
+     - missed. A run on a clean clone took 61 minutes on this machine while a layout and two proofs ran beside it for part of the time: lint 82 s, test 1,319 s, elab under 1 s and mutants 2,227 s. The simulator now compiles each build once, but the five Verilator builds of the testbench each hold a source file that takes about ten minutes to compile, and every mutant is a Verilator build of its own. A machine with two cores has not been timed
    * - line and branch coverage of ``rtl/``, 90% each
      - not measured. ``make coverage`` fails until a run of the list has left a coverage file for every test line
    * - layout without router violations
