@@ -214,7 +214,7 @@ module chl_regs (
   // a load in S0 takes the mode of the cycle after, so that a write applies to every load that
   // enters S1 after it
   assign reg_conservative_next = (reg_write & hit_ctrl) ? reg_req_wdata[CTRL_CONSERVATIVE_BIT] :
-      ctrl[CTRL_CONSERVATIVE_BIT];
+      reg_conservative;
   assign reg_mdp_disable = ctrl[CTRL_MDP_DISABLE_BIT];
   assign reg_coalesce_disable = ctrl[CTRL_COALESCE_DISABLE_BIT];
   assign reg_mdp_clear_interval = mdp_clear;

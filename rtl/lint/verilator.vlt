@@ -17,6 +17,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_pcidx?'*"
 
 // the tail pointers are exported for the bound allocation checker only
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_tail'*"
-
-// the registered mode bit is read by the bound register checker only
-lint_off -rule UNUSEDSIGNAL -file "*/chl_regs.v" -match "*'reg_conservative'*"
