@@ -27,8 +27,8 @@ export CCACHE_DIR := $(abspath $(BUILD))/ccache
 # wall-time limit of one proof task, in seconds
 FORMAL_TIMEOUT := 600
 
-# verilator, or sim for the simulator named in tools/
-MUTANT_SIM := verilator
+# sim for the simulator named in tools/, which compiles a faulty copy in seconds, or verilator
+MUTANT_SIM := sim
 
 TEST_SUITES := \
 	--suite dv/tb.f tb chl_lsq dv/tests/tests.txt \
@@ -58,15 +58,14 @@ format:
 	  $(FORMATTER) --verify $$file || status=1; \
 	done; exit $$status
 
-# the Verilator runs write coverage files only for the coverage target, which is not in CI yet
-TEST_COVERAGE := --no-coverage
+# each Verilator run writes its coverage file, which make coverage merges; --no-coverage leaves them out
+TEST_COVERAGE :=
 
 test:
 	dv/run_tests.sh --jobs $(JOBS) --build $(BUILD)/test $(TEST_COVERAGE) $(TEST_SUITES)
 
-# runs the list with coverage files and merges those of the top-level runs
+# merges the coverage files that make test left, so the list runs once
 coverage:
-	$(MAKE) --no-print-directory test TEST_COVERAGE=
 	dv/coverage/coverage.pl --build $(BUILD)/test --list dv/tests/tests.txt --out $(BUILD)/coverage
 
 elab:

@@ -48,6 +48,13 @@ while (my $line = <$lh>) {
 close($lh);
 error("$list: no test") unless @runs;
 
+# the newest source a coverage file must postdate
+my $newest = 0;
+for my $source (glob("$root/rtl/*.v"), glob("$root/rtl/include/*.vh"), $list) {
+  my $time = (stat($source))[9] // 0;
+  $newest = $time if $time > $newest;
+}
+
 # every run must have written its own coverage file
 my @dat_files;
 my @missing;
@@ -58,6 +65,8 @@ for my $run (@runs) {
     my $head = <$fh> // "";
     close($fh);
     if ($head =~ /^# SystemC::Coverage-3/) {
+      error("the coverage file of $run is older than rtl/ or the list, so make test must run first")
+        if (stat($file))[9] < $newest;
       push @dat_files, [$run, $file];
       next;
     }
@@ -178,9 +187,22 @@ if (-s $info) {
 }
 
 # every unit of rtl/ must be reported
+# Verilator puts points only on procedural code and conditional operators, so a unit of wires and
+# instances alone has none. Such a unit is listed without figures, and any other one missing fails.
+my @wiring_only;
 for my $path (glob("$root/rtl/chl_*.v")) {
   my $unit = basename($path);
-  error("the merged report does not name rtl/$unit") unless exists $units{$unit};
+  next if exists $units{$unit};
+  open(my $fh, "<", $path) or die "coverage.pl: cannot read $path\n";
+  my $text = do { local $/; <$fh> };
+  close($fh);
+  $text =~ s{//[^\n]*}{}g;
+  $text =~ s{/\*.*?\*/}{}gs;
+  if ($text =~ /\b(always|initial|function|task)\b|\?/) {
+    error("the merged report does not name rtl/$unit");
+  } else {
+    push @wiring_only, $unit;
+  }
 }
 
 my %total = (lines => 0, lines_hit => 0, branches => 0, branches_hit => 0, lines_excl => 0,
@@ -242,6 +264,7 @@ sub row {
 
 my $report = sprintf "%-20s %21s  %21s  %9s\n", "unit", "lines", "branches", "excluded";
 $report .= row($_->[0], $_->[1]) for @rows;
+$report .= sprintf "%-20s %21s  %21s\n", $_, "no points", "no points" for @wiring_only;
 $report .= row("rtl/ total", \%total);
 print "\n$report";
 
