@@ -794,9 +794,9 @@ The ``stats:`` lines of each test count exceptions, flushes (at the oldest op an
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of ``rtl/`` over the Verilator runs of the top-level list, and the hits of the cover points above. It depends on ``make test`` and reads what that run left, so the list runs once. Every Verilator test binary is built with ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own run folder. Every shipped build contributes through the test lines whose flags choose it, and the runs of the unit testbenches are not read.
+``make coverage`` measures line and branch coverage of ``rtl/`` over the Verilator runs of the top-level list, and the hits of the cover points above. It reads what ``make test`` left, so the list runs once, and it fails when a coverage file is missing or older than a file of ``rtl/`` or the list. Every Verilator test binary is built with ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own run folder. Every shipped build contributes through the test lines whose flags choose it, and the runs of the unit testbenches are not read.
 
-``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``case`` arms, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
+``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. Verilator places its line and branch points on procedural code and on the arms of conditional operators, so a file of wires and instances alone has none. ``chl_lsq.v`` is such a file and is listed without figures. The script fails for any other file of ``rtl/`` that the report does not name. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``case`` arms, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
 
 .. list-table:: Coverage targets and checks
    :header-rows: 1
