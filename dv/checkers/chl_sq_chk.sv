@@ -870,6 +870,46 @@ module chl_sq_chk (
   lp1_hit_second_half :
   cover property (@(posedge clk) disable iff (!rst_n) (sq_lp1_s1_hit_oh & lp1_second_half) != '0);
 
+  // a0 to a1 step of the flush request chain
+  logic a0_enters;
+  logic a0_dropped;
+  logic [ROB_POS_W-1:0] a0_rob;
+  logic [LINE_W-1:0] a0_line;
+  logic [LINE_OFF_W-1:0] a0_start;
+  logic [LINE_OFF_W-1:0] a0_end2;
+
+  always_comb begin
+    a0_enters = sa_fire && shadow_valid[sa_idx] && !expected_kill[sa_idx] && !sa_expected_exc &&
+        (shadow_kind[sa_idx] == KIND_STORE || shadow_kind[sa_idx] == KIND_SC ||
+        shadow_kind[sa_idx] == KIND_AMO);
+    a0_dropped = sa_fire && shadow_valid[sa_idx] && expected_kill[sa_idx];
+    a0_rob = shadow_rob[sa_idx];
+    a0_line = sa_addr[PA_W-1:LINE_OFF_W];
+    a0_start = sa_addr[LINE_OFF_W-1:0];
+    a0_end2 = sa_last[LINE_OFF_W-1:0];
+  end
+
+  a1_from_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a0_enters |=> sq_a1_valid && sq_a1_idx == $past(sa_idx) && sq_a1_rob == $past(a0_rob) &&
+      sq_a1_line == $past(a0_line) && sq_a1_start == $past(a0_start) &&
+      sq_a1_end == $past(sa_expected_end) && sq_a1_split == $past(sa_expected_split))
+  else $error("store address of sq entry %0d not in a1 as transferred", $past(sa_idx));
+
+  a1_second_half_from_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a0_enters && sa_expected_split |=>
+      sq_a1_line2 == $past(sa_expected_line2) && sq_a1_end2 == $past(a0_end2))
+  else $error("second half of sq entry %0d not in a1 as transferred", $past(sa_idx));
+
+  a1_only_after_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n) !a0_enters |=> !sq_a1_valid)
+  else $error("sq_a1_valid for sq entry %0d without a store address before it", sq_a1_idx);
+
+  a1_drops_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) a0_dropped |=> !sq_a1_valid)
+  else $error("store address of sq entry %0d killed at a0 reaches a1", $past(sa_idx));
+
 endmodule
 
 bind chl_sq chl_sq_chk #(
