@@ -22,8 +22,8 @@ Weaknesses of the tests
      - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
    * - the reissue progress bound at the shipped sizes
      - the formal bound of four cycles holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the reduced and full sizes the port rules allow ten older loads that keep replaying to take every pick, so no fixed bound is proved there, and bounces and flushes are not bounded by the harness. The simulation checker asserts that the oldest ready load is always picked
-   * - the A0 to A1 step of the flush request chain
-     - the register from a store address transfer into A1 of the store address pipe is not part of any proof. The proofs cover A1 to A3, and the chain from the transfer is asserted in simulation (``a_flush_a3``)
+   * - the joins of the flush request chain
+     - ``sq_a1``, ``lq_search`` and ``replay_flush`` prove the steps from A0 to A3 one unit at a time. The rules that ``replay_flush`` takes for the candidates of ``chl_lq`` (positions in flight, program order from the LQ head, a kill exactly at or younger than ``fl_rob``) are not proved of ``chl_lq`` itself, so the whole chain is asserted in simulation only (``a_flush_a3``)
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
 

@@ -489,6 +489,11 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - Engine
      - Result
      - Time
+   * - a store address transferred in cycle N for a live store, SC or AMO, with no fault, naturally aligned when it is an SC or AMO, and not killed by a flush in N, is in A1 in N+1 with its SQ index, ROB position, line, byte range and split flag, and with its second line and end when it is split. A1 is valid in no other cycle, so an op killed by a flush in the cycle of its transfer, an LR and an op with a fault or a misaligned SC or AMO never reach A1
+     - ``sq_a1``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 5
+     - 4 s
    * - a store address in A1 that overlaps a younger load which has passed S1 makes that load a store-load candidate in A2, unless in A2 the load waits, leaves for a wait known before the L1D response, or forwarded from a store at least as young as this one
      - ``lq_search``
      - smtbmc bitwuzla
@@ -539,8 +544,17 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - smtbmc yices
      - every cover reached within depth 5, 5, 5, 5 and 4
      - 20 s, 14 s, 123 s, 6 s and 87 s
+   * - covers of the A0 to A1 harness: a store within one line, split stores within a page and across pages, an SC, an AMO, A1 valid in two cycles in a row, a transfer beside a flush that spares its op, a transfer dropped by a flush that kills its op, a store in A1 killed by a flush in that cycle, and transfers of an LR, of an op with a fault and of a misaligned atomic op
+     - ``sq_a1_cover``
+     - smtbmc yices
+     - every cover reached within depth 4
+     - 5 s
 
-The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. A store address transferred in cycle N is in A1 in N+1, which the SQ registers and no task here proves. The two proofs then give the candidate in N+2 and ``fr_valid`` in N+3, unless a flush in N+1 or N+2 kills the load. A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
+The A0 to A1 harness drives ``chl_sq`` and keeps its own record of the ROB position, kind and size of each entry, taken from the allocation inputs. Its rules come from Dispatch, Commit and ROB head, Flush request and flush, and Store address and store data in :doc:`interface`: slot 1 only with slot 0 and on another entry, allocation only of free entries and never in a flush cycle, kinds 1 to 6, commits only of live entries that the flush of the cycle does not kill, and at most one address transfer for each live store, LR, SC or AMO, which may name an op that the flush of the same cycle kills. ROB positions, ``sa_fault``, ``sa_ppn2``, the store data, the load searches and the atomic results are free. The harness derives the expected A1 contents from the address and the op's size without the queue's logic. The last byte is the address plus the size less one, and the op is split when that byte lies in another line. The first half then ends at byte 63, and the second line is the line of the last byte, or ``sa_ppn2`` with the last byte's line bits within the page when the last byte lies in another page. The second line and end are compared only for a split op, because the A1 search reads them only then. Helper invariants equate the valid bits, ROB positions, kinds and sizes of the entries with the harness's record.
+
+A flush in cycle N that kills the op of a store address transferred in N drops the transfer, as :doc:`interface` (Flush request and flush) requires, and A1 is not valid in N+1. A flush in N+1 does not clear A1. A store killed in N+1 is still in A1 in that cycle (``sq_a1_cover`` reaches this case), but every load it could find is younger and killed by the same flush, so ``lq_search`` makes no candidate of it.
+
+The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. The three proofs chain to the three-cycle flush request of the requirements. ``sq_a1`` puts a store address transferred in cycle N into A1 in N+1 with the line and byte range of the transfer. ``lq_search`` leaves its A1 inputs free, so it holds for whatever A1 carries, and gives the candidate in A2 in N+2 for each younger overlapping load that has passed S1 and is not dropped by the A2 filter. ``replay_flush`` then gives ``fr_valid`` in N+3 with ``fr_rob`` at or older than that load, unless a flush in N+1 or N+2 kills the load. The links are proved one unit at a time. They meet at the ports of ``chl_lsq``, which holds no logic, but the rules that ``replay_flush`` takes for its candidate inputs are not proved of ``chl_lq`` (see :doc:`known_issues`). A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
 
 The progress bound is ``LQ_ENTRIES`` / 2 = 4 cycles. The progress harness treats ``lq_waiting`` as the ready vector and gives the LQ and load pipe behaviour as rules: a picked load does not wait in the four cycles after its pick, unless its pick is bounced in the next cycle, when it may wait again from the cycle after the bounce. Each pipe bounces at most every other cycle, and only a pick of the cycle before. The LQ head moves forward only and never past a load that waits or is in the pipe. A ready load is passed over only when two older loads are picked, and no older load can be picked twice within four cycles without a bounce, so the seven older entries fill at most seven of the eight picks in four cycles. The bound is tight (the cover of three cycles passed over is reached). A bounce lets an older load be picked again two cycles later, which lengthens the wait of a younger one, and a flush cycle makes no pick. Neither is bounded by the harness. The bound holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the full and reduced sizes the rules allow ten older loads that keep replaying to take every pick, so no fixed bound follows from them there. The oldest ready load is always picked (``a_oldest`` in the replay checker).
 
@@ -548,7 +562,7 @@ The atomic harness assumes only that a response comes for a request transferred 
 
 Mutant m15 resets the wait argument to all ones instead of zero. It is not equivalent at the ports of ``chl_lq`` alone: ``lq_wait_arg`` differs for every entry from the first cycle after reset until the entry first waits on an S3 result, and ``lq_link_mask`` differs once an entry is allocated with a mask in which bit 0 and bit ``SQ_ENTRIES`` - 1 differ. In ``chl_lsq`` only ``chl_replay`` reads these two vectors, and it reads them only for an entry that waits with a kind other than WAIT_NONE, where the two tasks prove them equal and the outputs of ``chl_replay`` identical. The LQ and replay pair is therefore equivalent with and without the fault for every input sequence from reset, and no test at the ports of ``chl_lsq`` can tell them apart. The faulty copy is made at run time by ``mutant_copy.sh`` from the old and new text of the row. The registers without a reset are assumed to power up alike in both copies.
 
-The same properties run in every test of both simulators as concurrent assertions: ``a_fr_covers`` and ``a_pick_within`` in the replay checker, ``a_arg_written`` in the LQ checker, and ``request_after_response`` and ``sc_amo_at_head`` beside ``one_in_flight`` in the atomic checker. ``a_pick_within`` ends a run at a flush or when a load is picked again within ``LQ_ENTRIES`` / 2 cycles, which keeps it valid at every size.
+The same properties run in every test of both simulators as concurrent assertions: ``a_fr_covers`` and ``a_pick_within`` in the replay checker, ``a_arg_written`` in the LQ checker, and ``request_after_response`` and ``sc_amo_at_head`` beside ``one_in_flight`` in the atomic checker. The A0 to A1 properties are ``a1_from_transfer``, ``a1_second_half_from_transfer``, ``a1_only_after_transfer`` and ``a1_drops_killed`` in the SQ checker. ``a_pick_within`` ends a run at a flush or when a load is picked again within ``LQ_ENTRIES`` / 2 cycles, which keeps it valid at every size.
 
 Measurements
 ------------
