@@ -2342,6 +2342,163 @@
     return ctrl_test_owns(name);
   endfunction
 
+  // Each group of tests runs in a process of its own, and each test task is called from one place.
+  // Every task is inlined into its caller in the C++ model, and a single process that held every
+  // test became one function that the C++ compiler took about ten minutes to optimize.
+  string test_base;
+  int test_group = 0;
+  bit test_done = 0;
+
+  localparam int GROUP_DIRECTED = 1;
+  localparam int GROUP_RANDOM = 2;
+  localparam int GROUP_FORWARD = 3;
+  localparam int GROUP_REVIEW = 4;
+  localparam int GROUP_ATOMIC = 5;
+  localparam int GROUP_MDP = 6;
+  localparam int GROUP_SB = 7;
+  localparam int GROUP_CTRL = 8;
+
+  function automatic int test_group_of(string name);
+    if (atomic_test_owns(name)) return GROUP_ATOMIC;
+    if (mdp_test_owns(name)) return GROUP_MDP;
+    if (sb_test_owns(name)) return GROUP_SB;
+    if (ctrl_test_owns(name)) return GROUP_CTRL;
+    case (name)
+      "smoke", "throughput", "regs", "exceptions", "line_crossing", "page_crossing", "reset_traffic",
+          "commit_after_data", "rob_wrap", "flush_then_dispatch", "drain_two_lanes", "conservative_wait",
+          "fill_wake_many":
+        return GROUP_DIRECTED;
+      "rand_basic", "rand_mixed", "rand_flush", "rand_misaligned", "rand_inline", "rand_basic_spec",
+          "rand_mixed_spec", "rand_flush_spec", "rand_misaligned_spec", "rand_inline_spec", "rand_nonalias",
+          "rand_nonalias_spec", "rand_remote_spec", "spike_list", "spike_memmove", "spike_mixed",
+          "spike_recurse":
+        return GROUP_RANDOM;
+      "fwd_full", "fwd_partial", "fwd_span", "fwd_store_buffer", "fwd_store_buffer_pipe1", "sb_wrap_forward",
+          "latency_hit", "latency_forward", "latency_data_wake", "latency_contended", "latency_flush_request",
+          "latency_line_crossing", "meet_data_in_s2", "meet_store_addr":
+        return GROUP_FORWARD;
+      "review_commit_snapshot", "review_wake_data_s1", "review_wake_data_s2", "review_wake_data_s3",
+          "review_wake_fill_s1", "review_wake_fill_s2", "review_wake_fill_s3", "review_link_reuse",
+          "review_group_split", "review_forward_source", "review_forward_marked", "review_split_load",
+          "flush_linked_store", "order_invalidate":
+        return GROUP_REVIEW;
+      default: return 0;
+    endcase
+  endfunction
+
+  // random level of each program name
+  function automatic int rand_level(string name);
+    case (name)
+      "rand_basic", "rand_basic_spec": return 0;
+      "rand_mixed", "rand_mixed_spec": return 1;
+      "rand_flush", "rand_flush_spec": return 2;
+      "rand_misaligned", "rand_misaligned_spec": return 3;
+      default: return 4;
+    endcase
+  endfunction
+
+  // stage of a review test named ..._s1 to _s3
+  function automatic int stage_of(string name);
+    return name.substr(name.len() - 1, name.len() - 1).atoi();
+  endfunction
+
+  initial begin
+    wait (test_group == GROUP_DIRECTED);
+    case (test_base)
+      "smoke": t_smoke();
+      "throughput": t_throughput();
+      "regs": t_regs();
+      "exceptions": t_exceptions();
+      "line_crossing": t_line_crossing();
+      "page_crossing": t_page_crossing();
+      "reset_traffic": t_reset_traffic();
+      "commit_after_data": t_commit_after_data();
+      "rob_wrap": t_rob_wrap();
+      "flush_then_dispatch": t_flush_dispatch();
+      "drain_two_lanes": t_drain_lanes();
+      "conservative_wait": t_conservative_wait();
+      "fill_wake_many": t_fill_wake_many();
+      default: fail($sformatf("test %s is not in its group", test_base));
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_RANDOM);
+    case (test_base)
+      "rand_nonalias", "rand_nonalias_spec": t_rand_nonalias();
+      "rand_remote_spec": t_rand_remote();
+      "spike_list", "spike_memmove", "spike_mixed", "spike_recurse":
+        t_spike(test_base.substr(6, test_base.len() - 1));
+      default: t_rand(rand_level(test_base), test_base.len() > 5 && test_base.substr(test_base.len() - 5, test_base.len() - 1) == "_spec");
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_FORWARD);
+    case (test_base)
+      "fwd_full": t_fwd_full();
+      "fwd_partial": t_fwd_partial();
+      "fwd_span": t_fwd_span();
+      "fwd_store_buffer": t_fwd_sb();
+      "fwd_store_buffer_pipe1": t_fwd_sb_pipe1();
+      "sb_wrap_forward": t_sb_wrap_forward();
+      "latency_hit": t_lat_hit();
+      "latency_forward": t_lat_forward();
+      "latency_data_wake": t_lat_data_wake();
+      "latency_contended": t_lat_contended();
+      "latency_flush_request": t_lat_flush_request();
+      "latency_line_crossing": t_lat_line_crossing();
+      "meet_data_in_s2": t_meet_data_s2();
+      "meet_store_addr": t_meet_store_addr();
+      default: fail($sformatf("test %s is not in its group", test_base));
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_REVIEW);
+    case (test_base)
+      "review_commit_snapshot": t_snapshot_commit();
+      "review_wake_data_s1", "review_wake_data_s2", "review_wake_data_s3": t_wake_data(stage_of(test_base));
+      "review_wake_fill_s1", "review_wake_fill_s2", "review_wake_fill_s3": t_wake_fill(stage_of(test_base));
+      "review_link_reuse": t_linked_reuse();
+      "review_group_split": t_group_tail();
+      "review_forward_source": t_fwd_source();
+      "review_forward_marked": t_fwd_marked();
+      "review_split_load": t_split_load();
+      "flush_linked_store": t_flush_linked();
+      "order_invalidate": t_order_inval();
+      default: fail($sformatf("test %s is not in its group", test_base));
+    endcase
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_ATOMIC);
+    run_atomic_test(test_base);
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_MDP);
+    run_mdp_test(test_base);
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_SB);
+    run_sb_test(test_base);
+    test_done = 1;
+  end
+
+  initial begin
+    wait (test_group == GROUP_CTRL);
+    run_ctrl_test(test_base);
+    test_done = 1;
+  end
+
   task automatic run_test();
     bit counts = test_name != "regs";
     int mode;
@@ -2358,74 +2515,15 @@
     if (ctrl_test_owns(base)) conservative = 0;
     if ($value$plusargs("CONSERVATIVE=%d", mode)) conservative = mode != 0;
     else if ($test$plusargs("CONSERVATIVE")) conservative = 1;
+    if (test_group_of(base) == 0) fail($sformatf("unknown test %s", test_name));
     if (counts) start();
     else begin
       quiet();
       do_reset();
     end
-    case (base)
-      "smoke": t_smoke();
-      "rand_basic": t_rand(0);
-      "rand_mixed": t_rand(1);
-      "rand_flush": t_rand(2);
-      "rand_misaligned": t_rand(3);
-      "rand_inline": t_rand(4);
-      "rand_nonalias": t_rand_nonalias();
-      "throughput": t_throughput();
-      "fwd_full": t_fwd_full();
-      "fwd_partial": t_fwd_partial();
-      "fwd_span": t_fwd_span();
-      "fwd_store_buffer": t_fwd_sb();
-      "fwd_store_buffer_pipe1": t_fwd_sb_pipe1();
-      "sb_wrap_forward": t_sb_wrap_forward();
-      "latency_hit": t_lat_hit();
-      "latency_forward": t_lat_forward();
-      "latency_data_wake": t_lat_data_wake();
-      "latency_contended": t_lat_contended();
-      "review_commit_snapshot": t_snapshot_commit();
-      "review_wake_data_s1": t_wake_data(1);
-      "review_wake_data_s2": t_wake_data(2);
-      "review_wake_data_s3": t_wake_data(3);
-      "review_wake_fill_s1": t_wake_fill(1);
-      "review_wake_fill_s2": t_wake_fill(2);
-      "review_wake_fill_s3": t_wake_fill(3);
-      "review_link_reuse": t_linked_reuse();
-      "review_group_split": t_group_tail();
-      "meet_data_in_s2": t_meet_data_s2();
-      "conservative_wait": t_conservative_wait();
-      "fill_wake_many": t_fill_wake_many();
-      "flush_then_dispatch": t_flush_dispatch();
-      "drain_two_lanes": t_drain_lanes();
-      "rob_wrap": t_rob_wrap();
-      "reset_traffic": t_reset_traffic();
-      "commit_after_data": t_commit_after_data();
-      "regs": t_regs();
-      "line_crossing": t_line_crossing();
-      "exceptions": t_exceptions();
-      "rand_basic_spec": t_rand(0, 1);
-      "rand_mixed_spec": t_rand(1, 1);
-      "rand_flush_spec": t_rand(2, 1);
-      "rand_misaligned_spec": t_rand(3, 1);
-      "rand_inline_spec": t_rand(4, 1);
-      "rand_nonalias_spec": t_rand_nonalias();
-      "rand_remote_spec": t_rand_remote();
-      "flush_linked_store": t_flush_linked();
-      "meet_store_addr": t_meet_store_addr();
-      "latency_flush_request": t_lat_flush_request();
-      "latency_line_crossing": t_lat_line_crossing();
-      "review_forward_source": t_fwd_source();
-      "review_forward_marked": t_fwd_marked();
-      "review_split_load": t_split_load();
-      "order_invalidate": t_order_inval();
-      "page_crossing": t_page_crossing();
-      "spike_list", "spike_memmove", "spike_mixed", "spike_recurse": t_spike(base.substr(6, base.len() - 1));
-      default:
-        if (atomic_test_owns(base)) run_atomic_test(base);
-        else if (mdp_test_owns(base)) run_mdp_test(base);
-        else if (sb_test_owns(base)) run_sb_test(base);
-        else if (ctrl_test_owns(base)) run_ctrl_test(base);
-        else fail($sformatf("unknown test %s", test_name));
-    endcase
+    test_base = base;
+    test_group = test_group_of(base);
+    wait (test_done);
     end_checks(counts, 1);
     print_stats();
   endtask
