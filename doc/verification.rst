@@ -207,7 +207,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``review_wake_fill_s1`` to ``_s3``
      - the fill of a miss arrives in the S1, S2 or S3 cycle of a second load waiting for the same tag, and of a load waiting for any MSHR. Both must complete
    * - ``review_link_reuse``
-     - a load linked to store data is queued behind up to 24 older loads woken by the same data while the store commits and its SQ entry goes to a younger store without data. The load must complete with the committed value
+     - a load linked to store data waits behind twelve older loads of a missing line and up to 24 older loads woken by the same data (one at the reduced size). Every older store address comes before the loads search. The L1D refuses every load request while one fill wakes the twelve, the data comes, the store commits and its SQ entry goes to a younger store without data, so the refused loads keep both pipes busy. The load's reissue must be in S1 no earlier than three cycles after that allocation, and the load must return the committed value. REPLAY_DATA must then read one for each load of the store's line and REPLAY_ADDR 0
    * - ``review_group_split``
      - the SQ tail is at 10 and SQ 9 holds an older store of x=1. One group holds a store of x=2 and a younger load of x, which must return 2. A second round does the same across the SQ wrap
    * - ``review_forward_source``

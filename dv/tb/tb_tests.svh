@@ -1299,39 +1299,106 @@
 
   // linked load and entry reuse
   task automatic t_linked_reuse();
+    int nbusy = 12;
+    int nold = LQ_ENTRIES - 3 - nbusy < 24 ? LQ_ENTRIES - 3 - nbusy : 24;
     int s;
+    int stores[$];
+    int busy[$];
     int others[$];
     int ld;
     int ys[$];
-    int nold = LQ_ENTRIES - 4 < 24 ? LQ_ENTRIES - 4 : 24;
+    int tag;
+    int last_addr;
+    int first;
     int m;
+    int d;
     int t;
-    make_pools(6, 0);
+    int t0;
+    bit [31:0] replay_data;
+    bit [31:0] replay_addr;
+    make_pools(7, 0);
     all_present();
+    line_present[line_pool[6]] = 0;
+    fill_manual = 1;
     s = push_store(at(0, 0), SIZE_DOUBLE, urand64());
     prog[slot(s)].data_hold = 1;
-    for (int i = 0; i < SQ_ENTRIES - 3; i++) void'(push_store(at(1 + i % 4, 8 * (i % 8)), SIZE_DOUBLE, urand64()));
+    stores.push_back(s);
+    for (int i = 0; i < SQ_ENTRIES - 3; i++)
+      stores.push_back(push_store(at(1 + i % 4, 8 * (i % 8)), SIZE_DOUBLE, urand64()));
+    for (int i = 0; i < nbusy; i++) busy.push_back(push_load(at(6, 8 * (i % 8)), SIZE_DOUBLE, 0));
     for (int i = 0; i < nold; i++) others.push_back(push_load(at(0, i % 8), SIZE_BYTE, 0));
     ld = push_load(at(0, 0), SIZE_DOUBLE, 0);
+    foreach (busy[i]) hold(busy[i]);
+    foreach (others[i]) hold(others[i]);
+    hold(ld);
     for (int i = 0; i < 3; i++) begin
       int y = push_store(at(i == 2 ? 0 : 5, 8 * i), SIZE_DOUBLE, urand64());
       prog[slot(y)].data_hold = 1;
       ys.push_back(y);
     end
+
+    // every older address is in before the loads search, so they wait for the data and not for addresses
+    foreach (stores[i]) wait_sent(stores[i]);
+    last_addr = 0;
+    foreach (stores[i]) if (prog[slot(stores[i])].t_addr > last_addr) last_addr = prog[slot(stores[i])].t_addr;
+
+    // older loads of a missing line
+    foreach (busy[i]) let_addr(busy[i]);
+    foreach (busy[i]) wait_sent(busy[i]);
+    tick(8);
+    tag = mshr_of(line_pool[6]);
+    if (tag < 0) fail("setup: no miss outstanding for the older loads");
+    foreach (others[i]) let_addr(others[i]);
+    let_addr(ld);
     wait_sent(ld);
     foreach (others[i]) wait_sent(others[i]);
     wait_disp(ys[0]);
     tick(10);
+    first = first_request(ld, 0);
+    foreach (busy[i]) if (prog[slot(busy[i])].done) fail("setup: an older load finished before its fill");
     if (prog[slot(ld)].done) fail("setup: load finished before its store's data");
+    if (first < 0 || first <= last_addr)
+      fail($sformatf("setup: load searched in cycle %0d, the last older store address came in cycle %0d", first,
+                     last_addr));
+
+    // with every request refused, the loads woken by the fill keep both pipes busy while the data comes, the
+    // store commits and its entry goes to the youngest store, so the load is still waiting after the reuse
+    conflict_force = '{1000, 1000};
+    fill_requests.push_back(tag);
+    tick(3);
     let_data(s);
-    m = cyc;
+    t0 = cyc;
+    while (!prog[slot(ys[2])].disp) begin
+      if (cyc - t0 > 200) fail("setup: the younger store was not dispatched");
+      tick();
+    end
+    tick(3);
+    conflict_force = '{0, 0};
     wait_done(ld, 400);
-    t = first_request(ld, m);
+    m = prog[slot(s)].t_data;
+    d = prog[slot(ys[2])].t_disp;
+    t = first_request(ld, m + 1);
     $display("reuse: data in M, store committed M+%0d, entry given to a younger store M+%0d, load S1 M+%0d",
-             prog[slot(s)].t_commit - m, prog[slot(ys[2])].t_disp - m, t - m);
+             prog[slot(s)].t_commit - m, d - m, t - m);
+    if (first >= m) fail("setup: load searched after its store's data");
     if (prog[slot(ys[2])].idx != prog[slot(s)].idx) fail("setup: younger store did not reuse the entry");
-    if (t <= prog[slot(ys[2])].t_disp) fail("setup: load reissued before the entry was reused");
+    if (t <= d) fail("setup: load reissued before the entry was reused");
+    if (prog[slot(s)].t_commit >= d) fail("setup: entry reused before its store committed");
+    if (t < d + 3)
+      fail($sformatf("setup: reissue picked in M+%0d, before the cycle after the reuse (M+%0d)", t - 2 - m,
+                     d + 1 - m));
+    if (prog[slot(ys[2])].data_sent) fail("setup: the store that reused the entry has its data");
+    if (prog[slot(ld)].exc || prog[slot(ld)].res != prog[slot(s)].data)
+      fail($sformatf("load returned %h, the committed store holds %h", prog[slot(ld)].res, prog[slot(s)].data));
     foreach (ys[i]) let_data(ys[i]);
+    fill_manual = 0;
+
+    // every load of the store's line waited once for the data, and no load waited for an address
+    wait_idle();
+    reg_read(REG_CNT_REPLAY_DATA, replay_data);
+    reg_read(REG_CNT_REPLAY_ADDR, replay_addr);
+    if (replay_data != 32'(nold + 1) || replay_addr != 0)
+      fail($sformatf("REPLAY_DATA %0d and REPLAY_ADDR %0d, expected %0d and 0", replay_data, replay_addr, nold + 1));
   endtask
 
   // ROB position wrap
