@@ -262,6 +262,26 @@ package tb_pkg;
   } fr_rec_t;
   fr_rec_t fr_log[$];
 
+  // predictor write buffer replayed over the store-load requests of fr_log since reset
+  // A request of cycle T is decided in T+1 after that cycle's table write, and a kept one adds two writes.
+  function automatic bit training_kept(int entry);
+    int writes = 0;
+    int next = 0;
+    bit kept = 0;
+    for (int i = 0; i <= entry && i < fr_log.size(); i++) begin
+      int decide;
+      int left;
+      if (fr_log[i].cause != FLUSH_STORE_LOAD) continue;
+      decide = fr_log[i].cyc + 1;
+      writes = decide - next >= writes ? 0 : writes - (decide - next);
+      left = writes > 0 ? writes - 1 : 0;
+      kept = left <= 2;
+      writes = left + (kept ? 2 : 0);
+      next = decide + 1;
+    end
+    return kept;
+  endfunction
+
   typedef struct {
     int cyc;
     int seq;

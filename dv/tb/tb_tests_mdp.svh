@@ -762,10 +762,222 @@
     run_random(200);
   endtask
 
+  // trainings in consecutive cycles, each pair at its own table indices
+  int wbuf_offsets[$];
+  int wbuf_kept_total;
+  int wbuf_dropped_total;
+
+  function automatic bit [63:0] wbuf_pc(int index);
+    return 64'h8000_0000 | (64'(index) << 1);
+  endfunction
+
+  function automatic string wbuf_pattern(bit kept[8], int pairs);
+    string text = "";
+    for (int i = 0; i < pairs; i++) text = {text, kept[i] ? "K" : "D"};
+    return text;
+  endfunction
+
+  // Pair i resolves in cycle t0 + wbuf_offsets[i] and is older than pair i-1, so the held request moves
+  // to an older load each time. A flush at the oldest store, flush_gap cycles after the last request,
+  // dispatches every pair again with the store addresses held.
+  task automatic wbuf_round(int round, int flush_gap, output string pattern);
+    int pairs = wbuf_offsets.size();
+    int base = 16 * round;
+    int st[8];
+    int ld[8];
+    bit kept[8];
+    int named[8];
+    int log_first;
+    int log_second;
+    int t0;
+    int last_request;
+    int flush_cyc;
+    int waits_before;
+    int waits_after;
+    int requests_before = st_fr[FLUSH_STORE_LOAD];
+    int kept_count = 0;
+    bit [31:0] count_before;
+    bit [31:0] count_after;
+    read_pred_wait(waits_before);
+    reg_read(REG_CNT_FLUSH_STORE_LOAD, count_before);
+
+    commit_limit = gen_seq;
+    fr_hold = 1;
+    for (int i = pairs - 1; i >= 0; i--) begin
+      bit [PA_W-1:0] a = at(i % 4, 16 * (round % 4) + 8 * (i / 4));
+      bit [1:0] size = 2'(urand(0, 3));
+      st[i] = push_store(a, SIZE_DOUBLE, urand64());
+      ld[i] = push_load(a + PA_W'(nbytes(size) * urand(0, 8 / nbytes(size) - 1)), size, 1'($urandom));
+      prog[slot(st[i])].pc = wbuf_pc(base + 2 * i);
+      prog[slot(st[i])].addr_hold = 1;
+      prog[slot(ld[i])].pc = wbuf_pc(base + 2 * i + 1);
+    end
+    for (int i = 0; i < pairs; i++) wait_done(ld[i], 200);
+    tick(2);
+
+    // store addresses in the planned cycles
+    log_first = fr_log.size();
+    t0 = cyc;
+    for (int c = 0; c <= wbuf_offsets[pairs-1]; c++) begin
+      for (int i = 0; i < pairs; i++) if (wbuf_offsets[i] == c) let_addr(st[i]);
+      tick();
+    end
+    for (int i = 0; i < pairs; i++) begin
+      prog[slot(st[i])].addr_hold = 1;
+      if (prog[slot(st[i])].t_addr != t0 + wbuf_offsets[i])
+        fail($sformatf("setup: round %0d, store address of pair %0d in cycle %0d, planned for %0d", round, i,
+                       prog[slot(st[i])].t_addr, t0 + wbuf_offsets[i]));
+    end
+
+    // one request for each pair, in the planned pattern
+    while (fr_log.size() < log_first + pairs && cyc <= t0 + wbuf_offsets[pairs-1] + 4) tick();
+    if (fr_log.size() != log_first + pairs)
+      fail($sformatf("round %0d: %0d flush requests for %0d stores resolved past younger loads", round,
+                     fr_log.size() - log_first, pairs));
+    for (int i = 0; i < pairs; i++) begin
+      fr_rec_t r = fr_log[log_first+i];
+      if (r.cause != FLUSH_STORE_LOAD || r.rob != prog[slot(ld[i])].rob)
+        fail($sformatf("round %0d: request %0d names rob %0d with cause %0d, expected the load of pair %0d (rob %0d)",
+                       round, i, r.rob, r.cause, i, prog[slot(ld[i])].rob));
+      if (r.cyc - fr_log[log_first].cyc != wbuf_offsets[i] - wbuf_offsets[0])
+        fail($sformatf("setup: round %0d, request %0d in cycle %0d, planned for %0d", round, i, r.cyc,
+                       fr_log[log_first].cyc + wbuf_offsets[i] - wbuf_offsets[0]));
+      kept[i] = training_kept(log_first + i);
+      kept_count += kept[i];
+    end
+    last_request = fr_log[log_first+pairs-1].cyc;
+    pattern = wbuf_pattern(kept, pairs);
+
+    // flush at the oldest store in the planned cycle, the request still held
+    if (last_request + flush_gap > cyc) tick(last_request + flush_gap - cyc);
+    flush_cyc = cyc;
+    flush_drop = 0;
+    flush_at = st[pairs-1];
+    tick();
+    if (last_flush_cyc != flush_cyc || flush_cyc != last_request + flush_gap)
+      fail($sformatf("setup: round %0d, flush in cycle %0d, planned for %0d", round, last_flush_cyc,
+                     last_request + flush_gap));
+    for (int i = 0; i < pairs; i++) begin
+      wait_disp(ld[i], 50);
+      wait_sent(ld[i], 50);
+    end
+    tick(20);
+
+    // a kept pair's load waits for its held store, a dropped pair's load is not predicted
+    for (int i = 0; i < pairs; i++) begin
+      if (kept[i] && prog[slot(ld[i])].done)
+        fail($sformatf("round %0d (%s): load of pair %0d written back while its store had no address, though the training of its request in cycle %0d was kept",
+                       round, pattern, i, fr_log[log_first+i].cyc));
+      if (!kept[i] && !prog[slot(ld[i])].done)
+        fail($sformatf("round %0d (%s): load of pair %0d waits for its store, though the training of its request in cycle %0d was dropped",
+                       round, pattern, i, fr_log[log_first+i].cyc));
+    end
+
+    // youngest store first, so that every new violation replaces the held request
+    log_second = fr_log.size();
+    for (int i = 0; i < pairs; i++) begin
+      let_addr(st[i]);
+      wait_sent(st[i], 50);
+      tick(6);
+    end
+    tick(10);
+    named = '{default: 0};
+    for (int e = log_second; e < fr_log.size(); e++) begin
+      int pair = -1;
+      for (int i = 0; i < pairs; i++) if (fr_log[e].rob == prog[slot(ld[i])].rob) pair = i;
+      if (pair < 0 || fr_log[e].cause != FLUSH_STORE_LOAD)
+        fail($sformatf("round %0d: request for rob %0d with cause %0d after the pairs were dispatched again", round,
+                       fr_log[e].rob, fr_log[e].cause));
+      else named[pair]++;
+    end
+    for (int i = 0; i < pairs; i++) begin
+      if (kept[i] && named[i] > 0)
+        fail($sformatf("round %0d (%s): load of pair %0d, whose training was kept, violated again", round, pattern, i));
+      if (kept[i] && !prog[slot(ld[i])].done)
+        fail($sformatf("round %0d (%s): load of pair %0d not written back 16 cycles after its store's address", round,
+                       pattern, i));
+      if (!kept[i] && named[i] == 0)
+        fail($sformatf("round %0d (%s): load of pair %0d, whose training was dropped, was not flushed when its store's address came",
+                       round, pattern, i));
+    end
+
+    // the loads wait out the store addresses of the flush that answers the last request
+    for (int i = 0; i < pairs; i++) prog[slot(ld[i])].addr_hold = 1;
+    fr_hold = 0;
+    if (fr_valid) begin
+      int t1 = cyc;
+      while (last_flush_cyc <= flush_cyc) begin
+        if (cyc - t1 > 20) fail($sformatf("round %0d: held request not answered", round));
+        tick();
+      end
+    end
+    for (int i = 0; i < pairs; i++) begin
+      wait_disp(st[i], 50);
+      wait_sent(st[i], 50);
+    end
+    for (int i = 0; i < pairs; i++) let_addr(ld[i]);
+    commit_limit = NEVER;
+    wait_idle();
+    tick(2);
+
+    read_pred_wait(waits_after);
+    reg_read(REG_CNT_FLUSH_STORE_LOAD, count_after);
+    $display("write buffer: round %0d, requests in cycles T+%s, flush in T+%0d, %s, PRED_WAIT rose by %0d", round,
+             wbuf_text(), last_request + flush_gap - fr_log[log_first].cyc, pattern, waits_after - waits_before);
+    if (waits_after - waits_before != kept_count)
+      fail($sformatf("round %0d (%s): PRED_WAIT rose by %0d, %0d kept pairs waited once each", round, pattern,
+                     waits_after - waits_before, kept_count));
+    if (int'(count_after - count_before) != st_fr[FLUSH_STORE_LOAD] - requests_before)
+      fail($sformatf("round %0d: FLUSH_STORE_LOAD rose by %0d, %0d store-load requests were output", round,
+                     count_after - count_before, st_fr[FLUSH_STORE_LOAD] - requests_before));
+    wbuf_kept_total += kept_count;
+    wbuf_dropped_total += pairs - kept_count;
+  endtask
+
+  function automatic string wbuf_text();
+    string text = "";
+    foreach (wbuf_offsets[i]) text = {text, i > 0 ? "," : "", $sformatf("%0d", wbuf_offsets[i] - wbuf_offsets[0])};
+    return text;
+  endfunction
+
+  // the drop rule of the training write buffer, with the example of the specification and bursts
+  task automatic t_mdp_write_buffer();
+    int rounds = MDP_ENTRIES / 16 < 8 ? MDP_ENTRIES / 16 : 8;
+    // dp_ready needs two free SQ entries also for a group without stores, so the reduced SQ takes six pairs
+    int most = SQ_ENTRIES > 8 ? 8 : SQ_ENTRIES - 2;
+    string pattern;
+    need_predictor();
+    loop_setup();
+    wbuf_kept_total = 0;
+    wbuf_dropped_total = 0;
+
+    wbuf_offsets = '{0, 1, 2, 4, 5};
+    wbuf_round(0, 2, pattern);
+    if (pattern != "KKKKD")
+      fail($sformatf("write buffer model gives %s for the example of the specification, KKKKD expected", pattern));
+
+    wbuf_offsets = '{0, 1, 2, 3, 4, 5};
+    wbuf_round(1, 1, pattern);
+
+    wbuf_offsets = '{0};
+    for (int i = 1; i < most; i++) wbuf_offsets.push_back(i);
+    wbuf_round(2, 3, pattern);
+
+    // random gaps of one to four cycles between the requests
+    for (int round = 3; round < rounds; round++) begin
+      int pairs = urand(3, most);
+      wbuf_offsets = '{0};
+      for (int i = 1; i < pairs; i++) wbuf_offsets.push_back(wbuf_offsets[i-1] + (pct(60) ? 1 : urand(2, 4)));
+      wbuf_round(round, urand(1, 4), pattern);
+    end
+    $display("write buffer: %0d trainings kept and %0d dropped in %0d rounds", wbuf_kept_total, wbuf_dropped_total,
+             rounds);
+  endtask
+
   function automatic bit mdp_test_owns(string name);
     case (name)
       "mdp_loop", "mdp_redispatch", "mdp_addr_next", "mdp_clear", "mdp_disable", "pred_wait", "mdp_stale_index",
-          "rand_mdp_spec", "regs_fields":
+          "rand_mdp_spec", "regs_fields", "mdp_write_buffer":
       return 1;
       default: return 0;
     endcase
@@ -786,6 +998,7 @@
       "mdp_stale_index": t_mdp_stale_index();
       "rand_mdp_spec": t_rand_mdp();
       "regs_fields": t_regs_fields();
+      "mdp_write_buffer": t_mdp_write_buffer();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
