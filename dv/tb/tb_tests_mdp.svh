@@ -829,8 +829,20 @@
                        prog[slot(st[i])].t_addr, t0 + wbuf_offsets[i]));
     end
 
-    // one request for each pair, in the planned pattern
-    while (fr_log.size() < log_first + pairs && cyc <= t0 + wbuf_offsets[pairs-1] + 4) tick();
+    // the flush at the oldest store comes flush_gap cycles after the planned last request, while it is held
+    while (fr_log.size() == log_first && cyc <= t0 + wbuf_offsets[0] + 4) tick();
+    if (fr_log.size() == log_first) fail($sformatf("round %0d: no flush request for the first store", round));
+    last_request = fr_log[log_first].cyc + wbuf_offsets[pairs-1] - wbuf_offsets[0];
+    if (last_request + flush_gap > cyc) tick(last_request + flush_gap - cyc);
+    flush_cyc = cyc;
+    flush_drop = 0;
+    flush_at = st[pairs-1];
+    tick();
+    if (last_flush_cyc != flush_cyc || flush_cyc != last_request + flush_gap)
+      fail($sformatf("setup: round %0d, flush in cycle %0d, planned for %0d", round, last_flush_cyc,
+                     last_request + flush_gap));
+
+    // one request for each pair, in the planned cycles
     if (fr_log.size() != log_first + pairs)
       fail($sformatf("round %0d: %0d flush requests for %0d stores resolved past younger loads", round,
                      fr_log.size() - log_first, pairs));
@@ -845,18 +857,7 @@
       kept[i] = training_kept(log_first + i);
       kept_count += kept[i];
     end
-    last_request = fr_log[log_first+pairs-1].cyc;
     pattern = wbuf_pattern(kept, pairs);
-
-    // flush at the oldest store in the planned cycle, the request still held
-    if (last_request + flush_gap > cyc) tick(last_request + flush_gap - cyc);
-    flush_cyc = cyc;
-    flush_drop = 0;
-    flush_at = st[pairs-1];
-    tick();
-    if (last_flush_cyc != flush_cyc || flush_cyc != last_request + flush_gap)
-      fail($sformatf("setup: round %0d, flush in cycle %0d, planned for %0d", round, last_flush_cyc,
-                     last_request + flush_gap));
     for (int i = 0; i < pairs; i++) begin
       wait_disp(ld[i], 50);
       wait_sent(ld[i], 50);
@@ -957,18 +958,18 @@
       fail($sformatf("write buffer model gives %s for the example of the specification, KKKKD expected", pattern));
 
     wbuf_offsets = '{0, 1, 2, 3, 4, 5};
-    wbuf_round(1, 1, pattern);
+    wbuf_round(1, 0, pattern);
 
     wbuf_offsets = '{0};
     for (int i = 1; i < most; i++) wbuf_offsets.push_back(i);
-    wbuf_round(2, 3, pattern);
+    wbuf_round(2, 1, pattern);
 
     // random gaps of one to four cycles between the requests
     for (int round = 3; round < rounds; round++) begin
       int pairs = urand(3, most);
       wbuf_offsets = '{0};
       for (int i = 1; i < pairs; i++) wbuf_offsets.push_back(wbuf_offsets[i-1] + (pct(60) ? 1 : urand(2, 4)));
-      wbuf_round(round, urand(1, 4), pattern);
+      wbuf_round(round, urand(0, 4), pattern);
     end
     $display("write buffer: %0d trainings kept and %0d dropped in %0d rounds", wbuf_kept_total, wbuf_dropped_total,
              rounds);
