@@ -121,7 +121,7 @@ Review of the later changes
    * - Trainings output in T, T+1, T+2, T+4 and T+5. The specification kept the last one because it follows only one training in consecutive cycles, while the four-entry write buffer has three writes left after its drain and drops it.
      - specification gap
      - The specification states the occupancy rule of the buffer (two writes for each training, one drained a cycle, a training kept when at most two writes remain after the drain of the next cycle), because no buffer depth makes a rule on consecutive cycles exact.
-     - the bound predictor checker (``a_wbuf_rule``) in every test
+     - the bound predictor checker (``a_wbuf_rule``) in every test, ``mdp_write_buffer``
    * - A load is allocated while CTRL.MDP_DISABLE is 1 and its PC has a set. A store then resolves past it and the request trains. The specification gave the load no set for training, while the predictor used the set and so merged three PCs into one set.
      - specification gap
      - MDP_DISABLE clears only the predicted bit of a load. The load keeps its set, and training uses it.

@@ -370,6 +370,8 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
      - after learning, eight rounds with a held store of the set, a load of the pair and a load outside the set. Two rounds add a store outside the set between the held store and the load that covers the load, two add an older store of the set, also held and released after the younger one, and two use an 8-byte load at line offset 60 behind a store at offset 56. The load outside the set must write back while the stores are held and the predicted load must not. PRED_WAIT must rise by 1, 1, 2 and 1 in the four kinds of round, and then wrap from 0xFFFF_FFFF to 0. Without the predictor no load may wait, PRED_WAIT must stay, and the rounds without the covering store must flush their load. A last round in conservative mode must raise REPLAY_ADDR by 1 and leave PRED_WAIT, in every build
    * - ``mdp_stale_index``
      - the protocol model case of a stale store-set entry. After learning, a load of the pair must wait for an older held store of the set (without the predictor, it must not). Then in three rounds a store of the set commits from SQ k, stores outside the set bring the tail round to k, and a load of the pair and a younger store at SQ k follow. The younger store is outside the set, of the set in the load's group, or of the set in the next group, and its address is held. The load must write back within 30 cycles of its address
+   * - ``mdp_write_buffer``
+     - store-load requests in consecutive cycles, without the aliasing loop. Each round holds up to eight pairs (six in the reduced build) of a doubleword store and a younger load inside it, each pair on its own doubleword and at its own table indices, 16r + 2i for the store and one more for the load. The loads perform while the store addresses are held, and the ROB then holds every request unanswered while the store addresses are sent in planned cycles, youngest pair first, so that each request names an older load and replaces the last. The first round places the requests in T, T+1, T+2, T+4 and T+5, the example of the specification, the next two make six and eight (six in the reduced build) requests in consecutive cycles, and the rest draw gaps of one to four cycles, for eight rounds in all (four in the reduced build). The testbench replays the write buffer over the output cycles of every store-load request since reset to decide which trainings are kept. A flush at the oldest store of the round, in the cycle of its last request or up to 4 cycles later, dispatches every pair again with the store addresses held, so their lookups also read trainings still in the buffer. The load of a kept pair must not write back within 20 cycles, and the load of a dropped pair must write back. The stores then get their addresses, youngest first. Only the loads of dropped pairs may be named by store-load requests, each at least once, and the loads of kept pairs must write back. Over the round PRED_WAIT must rise by the number of kept pairs and FLUSH_STORE_LOAD by the number of store-load requests seen. The run fails when a store address, a request or the flush misses its planned cycle
    * - ``rand_mdp_spec``
      - 4,000 random ops in speculative mode on 3 to 6 lines with PCs from a pool of eight, so that loads and stores share PCs and sets form and merge. 40% of stores get late addresses, with flushes, invalidations and the random timing of the other random tests. MDP_CLEAR is set to 500 to 3,000 cycles, and every 100 to 400 cycles CTRL is written with MDP_DISABLE set (30%) or clear. Every load is checked against the reference model, and at the end PRED_WAIT must be above 0 with the predictor and 0 without it
    * - ``regs_fields``
@@ -378,7 +380,7 @@ The predictor tests run one aliasing loop. Each iteration is a doubleword store 
 Builds
 ~~~~~~
 
-The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. ``ctrl_traffic`` and ``ctrl_traffic_speculative`` run in all five builds. ``coalesce_drain_commit`` needs room for four older entries and a target, so it runs only at full size with coalescing. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` with the predictor.
+The flags of a test line choose the build. ``reduced`` sets the reduced sizes (``+define+CHL_REDUCED``), ``mdp0`` sets ``MDP_EN`` to 0 (``+define+CHL_MDP_EN=0``) and ``coal0`` sets ``SB_COALESCE`` to 0 (``+define+CHL_SB_COALESCE=0``). The testbench package reads the defines and passes the parameters to the unit, and Verilator builds one binary for each combination that the list uses. Besides the default and the reduced build, each of the other three shipped builds runs ``smoke``, two speculative random programs, ``regs`` and ``regs_fields``. ``ctrl_traffic`` and ``ctrl_traffic_speculative`` run in all five builds. ``coalesce_drain_commit`` needs room for four older entries and a target, so it runs only at full size with coalescing. The builds without the predictor also run ``mdp_loop``, and the one with coalescing also ``pred_wait``, ``mdp_stale_index`` and ``rand_mdp_spec``, to show that no load is predicted, and the build without coalescing runs ``pred_wait`` and ``mdp_write_buffer`` with the predictor.
 
 Gate-level run
 ~~~~~~~~~~~~~~
