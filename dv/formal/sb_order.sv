@@ -216,6 +216,11 @@ module sb_order (
     for (int i = 0; i < DW_BYTES; i++) byte_bits[i*8+:8] = {8{mask[i]}};
   endfunction
 
+  // index of a position below twice the size, around the ring
+  function automatic [SB_IDX_W-1:0] ring(input int position);
+    return position >= SB_ENTRIES ? position - SB_ENTRIES : position;
+  endfunction
+
   function automatic [ENTRY_W-1:0] masked(input logic [ENTRY_W-1:0] image);
     return {
       image[ENTRY_W-1-:DW_W], image[DW_BYTES+:DATA_W] & byte_bits(image[DW_BYTES-1:0]),
@@ -305,6 +310,7 @@ module sb_order (
   reg [SB_ENTRIES-1:0][DATA_W-1:0] expect_data;
   reg [SB_ENTRIES-1:0][DW_BYTES-1:0] expect_mask;
   reg [SB_ENTRIES-1:0] expect_closed;
+  reg [SB_ENTRIES-1:0] expect_superseded;
   reg [SB_IDX_W-1:0] expect_head;
   reg [COUNT_W-1:0] expect_count;
 
@@ -312,6 +318,8 @@ module sb_order (
   reg [SB_ENTRIES-1:0][DATA_W-1:0] after_data;
   reg [SB_ENTRIES-1:0][DW_BYTES-1:0] after_mask;
   reg [SB_ENTRIES-1:0] after_closed;
+  reg [SB_ENTRIES-1:0] after_superseded;
+  reg [SB_ENTRIES-1:0] after_valid;
   reg [COUNT_W-1:0] after_count;
   reg [2:0] merges;
 
@@ -324,46 +332,51 @@ module sb_order (
   reg [SB_ENTRIES-1:0] expect_valid;
   always @(*) begin
     for (int i = 0; i < SB_ENTRIES; i++) begin
-      age[i] = i[SB_IDX_W-1:0] - expect_head;
+      age[i] = ring(i + SB_ENTRIES - expect_head);
       expect_valid[i] = {1'b0, age[i]} < expect_count;
     end
   end
 
   always @(*) begin
     logic [ENTRY_W-1:0] part;
-    logic found;
-    logic [SB_IDX_W-1:0] youngest;
+    logic merged;
     logic [SB_IDX_W-1:0] slot;
     after_addr = expect_addr;
     after_data = expect_data;
     after_mask = expect_mask;
     after_closed = expect_closed;
+    after_superseded = expect_superseded;
+    after_valid = expect_valid;
     after_count = expect_count;
     merges = 3'd0;
     for (int p = 0; p < 4; p++) begin
       if (p == 2 && barrier0) after_closed = {SB_ENTRIES{1'b1}};
       if (part_valid[p]) begin
         part = part_image[p*ENTRY_W+:ENTRY_W];
-        found = 1'b0;
-        youngest = {SB_IDX_W{1'b0}};
+        // The youngest entry of the doubleword at the start of the cycle is the one that no later
+        // write of the same doubleword has superseded, because entries drain in the order written.
+        merged = 1'b0;
         for (int i = 0; i < SB_ENTRIES; i++) begin
-          if (expect_valid[i] && expect_addr[i] == part[ENTRY_W-1-:DW_W] &&
-              (!found || age[i] > age[youngest])) begin
-            found = 1'b1;
-            youngest = i;
+          if (SB_COALESCE != 0 && !reg_coalesce_disable && expect_valid[i] &&
+              !expect_superseded[i] && !after_closed[i] && age[i] >= 4 &&
+              expect_addr[i] == part[ENTRY_W-1-:DW_W]) begin
+            for (int b = 0; b < DW_BYTES; b++) begin
+              if (part[b]) begin
+                after_mask[i][b] = 1'b1;
+                after_data[i][b*8+:8] = part[DW_BYTES+b*8+:8];
+              end
+            end
+            merged = 1'b1;
           end
         end
-        if (SB_COALESCE != 0 && !reg_coalesce_disable && found && age[youngest] >= 4 &&
-            !after_closed[youngest]) begin
-          for (int b = 0; b < DW_BYTES; b++) begin
-            if (part[b]) begin
-              after_mask[youngest][b] = 1'b1;
-              after_data[youngest][b*8+:8] = part[DW_BYTES+b*8+:8];
-            end
-          end
+        if (merged) begin
           merges = merges + 3'd1;
         end else begin
-          slot = expect_head + after_count[SB_IDX_W-1:0];
+          for (int i = 0; i < SB_ENTRIES; i++)
+          if (after_valid[i] && after_addr[i] == part[ENTRY_W-1-:DW_W]) after_superseded[i] = 1'b1;
+          slot = ring(int'(expect_head) + int'(after_count));
+          after_valid[slot] = 1'b1;
+          after_superseded[slot] = 1'b0;
           after_addr[slot] = part[ENTRY_W-1-:DW_W];
           after_data[slot] = part[DW_BYTES+:DATA_W];
           after_mask[slot] = part[DW_BYTES-1:0];
@@ -380,7 +393,7 @@ module sb_order (
       expect_head  <= {SB_IDX_W{1'b0}};
       expect_count <= {COUNT_W{1'b0}};
     end else begin
-      expect_head  <= expect_head + drains;
+      expect_head  <= ring(int'(expect_head) + int'(drains));
       expect_count <= after_count - drains;
     end
   end
@@ -390,6 +403,7 @@ module sb_order (
     expect_data <= after_data;
     expect_mask <= after_mask;
     expect_closed <= after_closed;
+    expect_superseded <= after_superseded;
   end
 
   // entries present since the previous cycle and not drained in it
@@ -399,7 +413,7 @@ module sb_order (
     else settled <= expect_count - drains;
   end
 
-  wire [SB_IDX_W-1:0] expect_second = expect_head + 1'b1;
+  wire [SB_IDX_W-1:0] expect_second = ring(int'(expect_head) + 1);
   wire [ENTRY_W-1:0] lane0_image = masked({l1st0_addr, l1st0_data, l1st0_mask});
   wire [ENTRY_W-1:0] lane1_image = masked({l1st1_addr, l1st1_data, l1st1_mask});
   wire [ENTRY_W-1:0] expect0 = masked(
@@ -422,7 +436,6 @@ module sb_order (
   reg entries_match;
   reg open_match;
   always @(*) begin
-    logic newer;
     entries_match = 1'b1;
     open_match = 1'b1;
     for (int i = 0; i < SB_ENTRIES; i++) begin
@@ -431,10 +444,7 @@ module sb_order (
                     u_sb.sb_mask[i*DW_BYTES+:DW_BYTES]}) !=
             masked({expect_addr[i], expect_data[i], expect_mask[i]}))
           entries_match = 1'b0;
-        newer = 1'b0;
-        for (int j = 0; j < SB_ENTRIES; j++)
-        if (expect_valid[j] && age[j] > age[i] && expect_addr[j] == expect_addr[i]) newer = 1'b1;
-        if (open_bits[i] != (!expect_closed[i] && !newer)) open_match = 1'b0;
+        if (open_bits[i] != (!expect_closed[i] && !expect_superseded[i])) open_match = 1'b0;
       end
     end
   end
@@ -467,8 +477,10 @@ module sb_order (
 
       // helpers
       assert (expect_count <= ENTRIES && u_sb.sb_count == expect_count);
+      assert (settled <= expect_count);
       assert (u_sb.sb_head_idx == expect_head && sb_valid == expect_valid);
-      assert (u_sb.sb_tail_idx == expect_head + expect_count[SB_IDX_W-1:0]);
+      assert (expect_head < ENTRIES);
+      assert (u_sb.sb_tail_idx == ring(int'(expect_head) + int'(expect_count)));
       assert (entries_match);
       if (SB_COALESCE != 0) assert (open_match);
       assert (!l1st0_valid || lane0_image == expect0);

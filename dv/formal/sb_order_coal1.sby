@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I include sb_order.sv chl_sb.v --top sb_order -G SB_ENTRIES=16 -G SB_COALESCE=1
+read_slang -I include sb_order.sv chl_sb.v --top sb_order -G SB_ENTRIES=9 -G SB_COALESCE=1
 prep -top sb_order
 
 [files]
