@@ -57,9 +57,19 @@ run_task() {
   echo $((end - start)) > "$build/$task.time"
 }
 
+# The tasks that took longest in the previous run start first, so that none of them is left for
+# the last wave. Without earlier times the order is alphabetical.
+ordered=()
+while read -r _ file; do
+  ordered+=("$file")
+done < <(for file in "${files[@]}"; do
+  task=$(basename "$file" .sby)
+  echo "$(cat "$build/$task.time" 2> /dev/null || echo 0) $file"
+done | sort -s -k1,1nr)
+
 total_start=$(date +%s)
 running=0
-for file in "${files[@]}"; do
+for file in "${ordered[@]}"; do
   task=$(basename "$file" .sby)
   rm -f "$build/$task.rc" "$build/$task.time"
   run_task "$file" "$task" &
