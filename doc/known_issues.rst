@@ -22,6 +22,8 @@ Weaknesses of the tests
      - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
    * - the reissue progress bound at the shipped sizes
      - the formal bound of four cycles holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the reduced and full sizes the port rules allow ten older loads that keep replaying to take every pick, so no fixed bound is proved there, and bounces and flushes are not bounded by the harness. The simulation checker asserts that the oldest ready load is always picked
+   * - the choice of the youngest of two store buffer entries that could take a merge
+     - not reached by ``sb_order_coal1``. At its 9 entries a commit is taken with at most five entries in the buffer, so only the fifth can take a merge. The proof rests the choice on the open bits, which it asserts for every entry, and the scoreboard models the choice in simulation at 16 entries. At 16 entries an earlier form of the harness was not decided within 10 minutes, and the present form has not been run at that size
    * - the A0 to A1 step of the flush request chain
      - the register from a store address transfer into A1 of the store address pipe is not part of any proof. The proofs cover A1 to A3, and the chain from the transfer is asserted in simulation (``a_flush_a3``)
    * - generate branches that no shipped build takes
@@ -38,7 +40,7 @@ Checks not run yet
    * - line and branch coverage and the cover points (``make coverage``)
      - written and not yet run over the whole list, so it is not part of CI. The Verilator builds with line and user coverage did not finish compiling on a shared machine, and the script has only been run on small coverage files made by hand, on which it merges, parses and fails as it should. No coverage figure and no cover point hit has been measured. The cover checker is bound in every test of ``make test`` in both simulators, so its points compile and run, but their hits are counted only by the coverage build. ``make test`` writes no coverage files, and ``make coverage`` runs the list again with them
    * - ``make formal``
-     - not in CI yet, because it fails while ``sb_order_coal1`` is undecided. At ``SB_ENTRIES`` = 16, the smallest power of two at which a merge is possible, its base case passes and its induction had not been decided after 10 minutes, when the run was stopped. ``sb_order_cover`` passes at that size in 76 s and reaches every cover, merges included. Every other task is proved or covered (see the test plan), but ``make formal`` has not been timed as a whole on an idle machine
+     - not in CI yet. It passes, with every task proved or covered, but the one timed run on the shared machine took longer than the budget of about six minutes, because of ``sb_order_coal1`` alone (see the test plan for the times). It has not been timed on an idle machine
    * - layout, equivalence of the routed netlist and the gate-level run (``make pnr``)
      - run outside CI, on the layout build only (reduced queues, full predictor table). The full design, about 398,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks. It passes on the synthesized netlist of the current RTL
    * - equivalence of the routed netlist

@@ -446,35 +446,35 @@ Formal proofs
      - ``sb_order_coal0``, ``sb_order_coal1``
      - ``a_lane0_order``, ``a_lane1_order``, ``a_pending``
      - smtbmc, Bitwuzla
-     - proved with ``SB_COALESCE`` = 0 (k-induction at depth 2), not decided yet with ``SB_COALESCE`` = 1
+     - proved with ``SB_COALESCE`` = 0 at 8 entries (k-induction at depth 2) and with ``SB_COALESCE`` = 1 at 9 entries (k-induction at depth 1)
    * - a committed doubleword merges only into the youngest entry of its doubleword that was in the buffer at the start of the commit cycle, has four older entries and no later LR, SC, AMO or fence, and only while COALESCE_DISABLE is 0, and otherwise takes a new entry in commit order
      - ``sb_order_coal1``
      - ``a_lane0_order``, ``a_lane1_order``, ``a_occupancy_step``
      - smtbmc, Bitwuzla
-     - not decided yet (see :doc:`known_issues`)
+     - proved at 9 entries, k-induction at depth 1
    * - lane 0 is valid exactly when an entry has been in the buffer since the previous cycle and lane 1 when two have, and ``cm_ready`` is high exactly when four entries are free
      - ``sb_order_coal0``, ``sb_order_coal1``
      - ``a_lane0_settled``, ``a_lane1_settled``, ``a_cm_ready_room``, ``a_cm_ready_rises``
      - smtbmc, Bitwuzla
-     - proved with ``SB_COALESCE`` = 0 (k-induction at depth 2), not decided yet with ``SB_COALESCE`` = 1
+     - proved with ``SB_COALESCE`` = 0 at 8 entries (k-induction at depth 2) and with ``SB_COALESCE`` = 1 at 9 entries (k-induction at depth 1)
    * - no store buffer entry is written while it is valid
      - ``sb_order_coal0``, ``sb_order_coal1``
      - ``a_write_free``
      - smtbmc, Bitwuzla
-     - proved with ``SB_COALESCE`` = 0 (k-induction at depth 2), not decided yet with ``SB_COALESCE`` = 1
+     - proved with ``SB_COALESCE`` = 0 at 8 entries (k-induction at depth 2) and with ``SB_COALESCE`` = 1 at 9 entries (k-induction at depth 1)
    * - reachability: a wrap of both tails, a load allocated in a cycle in which two SQ ops commit, a flush of every entry with both queues holding entries, a dispatch taken after it, two drains from a full buffer, a merge, two stores merging into one entry, a fence in slot 0 beside a store
      - ``alloc_queues_cover``, ``sb_order_cover``
      - ``c_flush_all``, ``c_alloc_in_commit``, ``c_lanes_full``, ``c_merge``, ``c_merge_both_stores``
      - smtbmc, Bitwuzla
-     - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` covered at 16 entries in 76 s
+     - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` covered at 9 entries and depth 10 (every cover reached by step 6)
 
-The times were taken on a shared machine whose load average was about 100 on eight cores, so they are far above those of an idle machine. ``alloc_queues`` took 93 s alone. In one run of ``make formal JOBS=3``, ``alloc_queues_cover`` took 219 s and ``sb_order_coal0`` 594 s, most of it in the front end and in the one-step induction. Whether the store buffer tasks meet the budget of the target on an idle machine has not been measured. ``sb_order_coal1`` and ``sb_order_cover`` then ran at 8 entries: the first had not been decided after 15 minutes, and the second reached two of its five covers by depth 10 and none of the three merge covers. No complete run of ``make formal`` has been timed.
+One run of ``make formal JOBS=8`` passed in 466 s on the shared machine, whose load average was 24 when the run started and 42 when it ended, so every task shared its core with other jobs. In that run ``alloc_queues`` took 89 s, ``alloc_queues_cover`` 63 s, ``sb_order_coal0`` 113 s, ``sb_order_coal1`` 424 s and ``sb_order_cover`` 63 s. ``sb_order_coal1`` spends nearly all of its time in the single induction step. It is above the aim of three minutes for a task, and it keeps the whole run above the budget of six minutes. No run on an idle machine has been timed. The runner starts the tasks that took longest in the previous run first, so a run in a fresh build folder starts them in alphabetical order.
 
-``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. ``sb_order_coal0`` runs ``chl_sb`` with ``SB_ENTRIES`` = 8 and ``SB_COALESCE`` = 0. A commit needs four free entries and a merge four older entries, so a merge needs at least nine entries, and ``sb_order_coal1`` and ``sb_order_cover`` run with ``SB_ENTRIES`` = 16. A cover run at 8 entries reached no merge, which is how this was found. At 16 entries ``sb_order_cover`` reaches every cover, and the induction of ``sb_order_coal1`` had not been decided after 10 minutes.
+``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. ``sb_order_coal0`` runs ``chl_sb`` with ``SB_ENTRIES`` = 8 and ``SB_COALESCE`` = 0. A commit needs four free entries and a merge four older entries, so a merge needs at least nine entries. ``sb_order_coal1`` and ``sb_order_cover`` therefore run with ``SB_ENTRIES`` = 9 and ``SB_COALESCE`` = 1, where the buffer also wraps at a size that is not a power of two. At the reduced size of 4 nothing can merge, and a cover run at 8 entries reached no merge. A commit is taken with at most five entries in the buffer at 9 entries, so only the fifth entry can take a merge, and the proof never meets two entries that both have four older ones. Which of two such entries takes the merge rests on the open bits, which are asserted against the expected entries for every entry.
 
 The assumptions are the port rules of :doc:`interface`. For ``chl_alloc`` they come from Dispatch, Commit and ROB head, Flush request and flush, and Encodings: slot 1 only with slot 0, slot 0 older than slot 1, every op of a group younger than every live op, no dispatch in a flush cycle, at most two commits of each kind and no more than the queue holds, no flush older than a committing op, and every live ROB position and the flush position within 256 positions of the oldest live op. The harness keeps the valid bits, ROB positions and mask rows as :doc:`architecture` (Ages and snapshot masks, Flush) says the LQ and the SQ keep them, and forms the kill vectors from the ROB positions. The proof therefore covers ``chl_alloc`` and not the entry logic of ``chl_lq`` and ``chl_sq``, which the checkers watch in simulation. For ``chl_sb`` they come from Commit and ROB head, L1D store lanes and Coalescing: at most two SQ ops a commit, committed ops of kinds 1 to 6, committed stores of 1, 2, 4 or 8 bytes whose range is split exactly when it leaves the line, ``l1st1_ready`` only with ``l1st0_ready``, and no commit in the first two cycles after reset, before an op can have been allocated. The SQ head window is free in every cycle, and the ops that commit in cycle N are those that the window of cycle N-1 holds past the commits of cycles N-2 and N-1, which is the window contract of :doc:`architecture` (Commit and store buffer). An image taken from any other cycle's window would therefore fail. COALESCE_DISABLE and both lane readies are free in every cycle, and the load searches, which change no state, are held idle.
 
-The induction is helped by asserted invariants on internal state, which are proved with the properties: for ``chl_alloc`` the index outputs against the tails and the pointer ranges, for ``chl_sb`` the entries, open bits, head pointer, tail pointer and count against the expected entries, the staged head images against the ops they were taken from, and the registered commit count. The expected entries of the store buffer harness sit in a circular buffer of their own, which needs ``SB_ENTRIES`` to be a power of two.
+The induction is helped by asserted invariants on internal state, which are proved with the properties: for ``chl_alloc`` the index outputs against the tails and the pointer ranges, for ``chl_sb`` the entries, open bits, head pointer, tail pointer and count against the expected entries, the staged head images against the ops they were taken from, and the registered commit count. The harness also asserts that the entries held since the previous cycle never outnumber the expected entries. The expected entries of the store buffer harness sit in a circular buffer of their own that wraps at ``SB_ENTRIES``. For each one the harness records whether an LR, SC, AMO or fence has committed after it and whether a later doubleword of the same address has taken a new entry. Entries drain in the order they were written, so an entry that no later write has superseded is the youngest entry of its doubleword, as the rule of :doc:`interface` (Coalescing) requires. The open bit of every valid entry must be set exactly when neither has happened.
 
 Flush requests, progress and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

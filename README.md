@@ -104,7 +104,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 
 ## Release
 
-The block is not released as 1.0. A release needs lint, test, elab, coverage, formal, mutants and `make pnr` to pass with no data corruption or hang among the known issues. What is missing is listed in [the known issues](doc/known_issues.rst): line and branch coverage has not been measured, the formal target does not pass yet because the store buffer proof with coalescing is undecided, neither is part of CI, the layout build still has router violations and no layout of the current RTL, the routed netlist has not been checked for equivalence, and the full-size synthesis misses the clock in static timing before repair.
+The block is not released as 1.0. A release needs lint, test, elab, coverage, formal, mutants and `make pnr` to pass with no data corruption or hang among the known issues. What is missing is listed in [the known issues](doc/known_issues.rst): line and branch coverage has not been measured, neither coverage nor the formal target is part of CI, the layout build still has router violations and no layout of the current RTL, the routed netlist has not been checked for equivalence, and the full-size synthesis misses the clock in static timing before repair.
 
 ## Tools
 
