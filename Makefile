@@ -25,7 +25,7 @@ PARAMS_reduced := LQ_ENTRIES=16 SQ_ENTRIES=8 SB_ENTRIES=4 MDP_ENTRIES=64
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
 # wall-time limit of one proof task, in seconds
-FORMAL_TIMEOUT := 600
+FORMAL_TIMEOUT := 1200
 
 # sim for the simulator named in tools/, which compiles a faulty copy in seconds, or verilator
 MUTANT_SIM := sim

@@ -414,7 +414,7 @@ Atomic unit testbench
 Formal proofs
 -------------
 
-``make formal`` proves properties of single units at small sizes with SymbiYosys. Each task is one file ``dv/formal/<task>.sby`` with a harness ``dv/formal/<harness>.sv`` that instantiates the unit, leaves its inputs free within the rules listed below and asserts the properties as immediate assertions, because the SystemVerilog front end of Yosys takes no sequences in a proof. The same properties are concurrent assertions in the unit's bound checker, so every test runs them as well. The target runs every task in parallel with a wall-time limit of 600 s each (``FORMAL_TIMEOUT``), prints one line for each task with its engine, result (proved, bounded at depth N, covered, FAIL, ERROR or TIMEOUT) and time, and passes only when every task ends with PASS. A task in mode prove runs k-induction, so its result holds for every depth. A task named ``_cover`` reaches every cover statement of its harness, which shows that the conditions of the properties occur.
+``make formal`` proves properties of single units at small sizes with SymbiYosys. Each task is one file ``dv/formal/<task>.sby`` with a harness ``dv/formal/<harness>.sv`` that instantiates the unit, leaves its inputs free within the rules listed below and asserts the properties as immediate assertions, because the SystemVerilog front end of Yosys takes no sequences in a proof. The same properties are concurrent assertions in the unit's bound checker, so every test runs them as well. The target runs every task in parallel with a wall-time limit of 1,200 s each (``FORMAL_TIMEOUT``), the longest first (``dv/formal/first.txt``), prints one line for each task with its engine, result (proved, bounded at depth N, covered, FAIL, ERROR or TIMEOUT) and time, and passes only when every task ends with PASS. A task in mode prove runs k-induction, so its result holds for every depth. A task named ``_cover`` reaches every cover statement of its harness, which shows that the conditions of the properties occur.
 
 .. list-table:: Proved properties
    :header-rows: 1

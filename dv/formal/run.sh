@@ -57,15 +57,16 @@ run_task() {
   echo $((end - start)) > "$build/$task.time"
 }
 
-# The tasks that took longest in the previous run start first, so that none of them is left for
-# the last wave. Without earlier times the order is alphabetical.
+# The tasks named in first.txt start first, in its order, and then those that took longest in the
+# previous run, so that no long task is left for the last wave. The rest go in alphabetical order.
 ordered=()
-while read -r _ file; do
+while read -r _ _ file; do
   ordered+=("$file")
 done < <(for file in "${files[@]}"; do
   task=$(basename "$file" .sby)
-  echo "$(cat "$build/$task.time" 2> /dev/null || echo 0) $file"
-done | sort -s -k1,1nr)
+  rank=$(awk -v task="$task" '$1 == task { print NR; exit }' "$root/dv/formal/first.txt" 2> /dev/null)
+  echo "${rank:-999} $(cat "$build/$task.time" 2> /dev/null || echo 0) $file"
+done | sort -s -k1,1n -k2,2nr)
 
 total_start=$(date +%s)
 running=0
