@@ -157,22 +157,45 @@ if command -v ccache > /dev/null; then
 fi
 coverage_options=()
 [ "$coverage" -eq 0 ] || coverage_options=(--coverage-line --coverage-user)
-build_one() {
+verilate_one() {
   local file_list=$1 top=$2 config=$3 dir=$4 defines
   defines=($(config_defines "${config//-/,}"))
   mkdir -p "$dir"
-  nice -n 10 verilator --binary --timing --assert -Wno-fatal --x-initial unique -j "$jobs" "${coverage_options[@]}" \
-    --top-module "$top" --Mdir "$dir" -o "V$top" -F "$file_list" "${defines[@]}" \
-    -MAKEFLAGS "$make_flags" > "$dir/build.log" 2>&1 < /dev/null ||
-    echo "verilator build of $top ($config) failed, see $dir/build.log"
+  nice -n 10 verilator --main --exe --timing --assert -Wno-fatal --x-initial unique "${coverage_options[@]}" \
+    --top-module "$top" --Mdir "$dir" -o "V$top" -F "$file_list" "${defines[@]}" > "$dir/build.log" 2>&1 < /dev/null
 }
-pids=()
-for key in "${!builds[@]}"; do
-  IFS='|' read -r file_list top config <<< "${builds[$key]}"
-  rm -f "$build/verilator/$top-$config/V$top"
-  build_one "$file_list" "$top" "$config" "$build/verilator/$top-$config" &
-  pids+=($!)
-done
+
+# Every build is verilated first, and one make then compiles them all, so that the compiles of all
+# builds share the job slots instead of each build taking as many.
+build_all() {
+  local key file_list top config dir makefile=$build/verilator/builds.mk pids=() keys=() i
+  mkdir -p "$build/verilator"
+  for key in "${!builds[@]}"; do
+    IFS='|' read -r file_list top config <<< "${builds[$key]}"
+    dir=$build/verilator/$top-$config
+    rm -f "$dir/V$top"
+    verilate_one "$file_list" "$top" "$config" "$dir" &
+    pids+=($!)
+    keys+=("$key")
+  done
+  echo "all:" > "$makefile"
+  for i in "${!pids[@]}"; do
+    IFS='|' read -r file_list top config <<< "${builds[${keys[$i]}]}"
+    dir=$build/verilator/$top-$config
+    if wait "${pids[$i]}"; then
+      printf 'all: %s\n%s:\n\t+$(MAKE) -C %s -f V%s.mk V%s %s >> %s/build.log 2>&1\n' \
+        "$dir/V$top" "$dir/V$top" "$dir" "$top" "$top" "$make_flags" "$dir" >> "$makefile"
+    fi
+  done
+  nice -n 10 make -k -j "$jobs" -f "$makefile" all > /dev/null 2>&1 < /dev/null || true
+  for key in "${keys[@]}"; do
+    IFS='|' read -r file_list top config <<< "${builds[$key]}"
+    dir=$build/verilator/$top-$config
+    [ -x "$dir/V$top" ] || echo "verilator build of $top ($config) failed, see $dir/build.log"
+  done
+}
+build_all &
+build_pid=$!
 
 # the simulator runs each suite as one batch, which compiles every build of the suite once
 # a row holds the options and plusargs of one run
@@ -241,9 +264,7 @@ case " $sims " in
     done
     ;;
 esac
-for pid in "${pids[@]}"; do
-  wait "$pid"
-done
+wait "$build_pid"
 case " $sims " in *" verilator "*) launch_verilator ;; esac
 
 # summary
