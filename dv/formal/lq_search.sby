@@ -11,6 +11,7 @@ prep -top lq_search
 
 [files]
 lq_search.sv
+lq_harness.vh
 ../../rtl/chl_lq.v
 ../../rtl/include/chl_defs.vh
 ../../rtl/include/chl_age.vh
