@@ -137,7 +137,9 @@ module chl_lq_chk (
     at_acq_rob,
     lq_acq_cand,
     lp0_s3_wait_known,
-    lp1_s3_wait_known
+    lp1_s3_wait_known,
+    alloc_lq_head,
+    rob_head
 );
   parameter LQ_ENTRIES = 96;
   parameter SQ_ENTRIES = 64;
@@ -315,6 +317,10 @@ module chl_lq_chk (
   input [LQ_ENTRIES-1:0] lq_acq_cand;
   input lp0_s3_wait_known;
   input lp1_s3_wait_known;
+
+  // queue and rob heads at the top
+  input [LQ_PTR_W-1:0] alloc_lq_head;
+  input [ROB_POS_W-1:0] rob_head;
 
   // sq indices in the circular range [from, upto)
   function automatic [SQ_ENTRIES-1:0] sq_range(input [SQ_PTR_W-1:0] from,
@@ -928,6 +934,64 @@ module chl_lq_chk (
     end
   endgenerate
 
+  // candidate rules taken by the flush request
+  logic [LQ_ENTRIES-1:0] candidate;
+  logic [LQ_ENTRIES-1:0] candidate_in_order;
+  logic [ ROB_POS_W-1:0] candidate_distance [LQ_ENTRIES];
+
+  // each candidate against the nearest older one, walking from the lq head
+  always_comb begin
+    logic have_older;
+    logic [ROB_POS_W-1:0] older_rob;
+    int index;
+    have_older = 1'b0;
+    older_rob  = '0;
+    candidate  = lq_sl_cand | lq_ll_cand0 | lq_ll_cand1 | lq_acq_cand;
+    for (int step = 0; step < LQ_ENTRIES; step++) begin
+      index = int'(alloc_lq_head[LQ_IDX_W-1:0]) + step;
+      if (index >= LQ_ENTRIES) index = index - LQ_ENTRIES;
+      candidate_in_order[index] = !have_older || rob_older(older_rob, rob[index]);
+      candidate_distance[index] = rob[index] - rob_head;
+      if (candidate[index]) begin
+        have_older = 1'b1;
+        older_rob  = rob[index];
+      end
+    end
+  end
+
+  generate
+    for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_candidate
+      a_cand_live :
+      assert property (@(posedge clk) disable iff (!rst_n) candidate[e] |-> lq_valid[e])
+      else $error("chl_lq: candidate %0d is not a valid entry", e);
+
+      a_cand_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n) candidate[e] |-> candidate_distance[e] < 9'd256)
+      else
+        $error(
+            "chl_lq: candidate %0d at rob %h is not in flight from %h",
+            e,
+            $sampled(
+                rob[e]
+            ),
+            $sampled(
+                rob_head
+            )
+        );
+
+      a_cand_kill :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        candidate[e] |-> lq_kill[e] == (fl_valid && !rob_older(
+          rob[e], fl_rob
+      )))
+      else $error("chl_lq: kill of candidate %0d disagrees with the flush", e);
+
+      a_cand_order :
+      assert property (@(posedge clk) disable iff (!rst_n) candidate[e] |-> candidate_in_order[e])
+      else $error("chl_lq: candidate %0d is older than a candidate nearer the lq head", e);
+    end
+  endgenerate
+
 endmodule
 
 bind chl_lq chl_lq_chk #(
@@ -1074,5 +1138,7 @@ bind chl_lq chl_lq_chk #(
     .at_acq_rob(at_acq_rob),
     .lq_acq_cand(lq_acq_cand),
     .lp0_s3_wait_known(lp0_s3_wait_known),
-    .lp1_s3_wait_known(lp1_s3_wait_known)
+    .lp1_s3_wait_known(lp1_s3_wait_known),
+    .alloc_lq_head(chl_lsq.alloc_lq_head),
+    .rob_head(chl_lsq.rob_head)
 );
