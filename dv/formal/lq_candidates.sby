@@ -12,6 +12,7 @@ prep -top lq_candidates
 [files]
 lq_candidates.sv
 lq_harness.vh
+lq_inputs.vh
 ../../rtl/chl_lq.v
 ../../rtl/include/chl_defs.vh
 ../../rtl/include/chl_age.vh

@@ -12,6 +12,7 @@ prep -top lq_m15_equiv
 
 [files]
 lq_m15_equiv.sv
+lq_inputs.vh
 mutant_copy.sh
 ../mutants/mutants.tsv
 ../../rtl/chl_lq.v
