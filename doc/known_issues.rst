@@ -23,7 +23,7 @@ Weaknesses of the tests
    * - the reissue progress bound at the shipped sizes
      - the formal bound of four cycles holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the reduced and full sizes the port rules allow ten older loads that keep replaying to take every pick, so no fixed bound is proved there, and bounces and flushes are not bounded by the harness. The simulation checker asserts that the oldest ready load is always picked
    * - the joins of the flush request chain
-     - ``sq_a1``, ``lq_search`` and ``replay_flush`` prove the steps from A0 to A3 one unit at a time. The rules that ``replay_flush`` takes for the candidates of ``chl_lq`` (positions in flight, program order from the LQ head, a kill exactly at or younger than ``fl_rob``) are not proved of ``chl_lq`` itself, so the whole chain is asserted in simulation only (``a_flush_a3``)
+     - ``sq_a1``, ``lq_search`` and ``replay_flush`` prove the steps from A0 to A3 one unit at a time, and ``lq_candidates`` proves of ``chl_lq`` the rules that ``replay_flush`` takes for its candidates. The chain is still not one proof. The LQ head of the candidate harness is its own record, which follows the rules under which ``alloc_queues`` proves the head of ``chl_alloc``, and the two are joined by that argument only. The rule that a held ``fr_rob`` stays within 256 positions of ``rob_head`` is a rule of the ROB and is assumed. The proofs of the chain run at ``LQ_ENTRIES`` = 8 and ``SQ_ENTRIES`` = 4, so the full size, whose LQ of 96 entries wraps at a size that is not a power of two, is covered by the checkers in simulation only (``a_flush_a3`` and the ``a_cand_`` assertions of the LQ checker)
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
 

@@ -514,6 +514,11 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
      - (same task)
+   * - every store-load, load-load and acquire candidate of ``chl_lq`` is a valid entry within the 256 positions from ``rob_head``, is killed exactly when a flush is at or older than it, and is older than every candidate placed after it counting from the LQ head
+     - ``lq_candidates``
+     - smtbmc bitwuzla
+     - proved, k-induction of depth 2
+     - 49 s
    * - a load that is ready in four cycles in a row, none of them with a flush or a bounce, is picked in one of them
      - ``replay_progress``
      - smtbmc yices
@@ -549,12 +554,21 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - smtbmc yices
      - every cover reached within depth 4
      - 5 s
+   * - covers of the candidate harness: a store-load candidate that is not at the LQ head, two store-load candidates next to each other after the head has moved, a load-load candidate killed by a flush, a load-load candidate of pipe 1 with the queue full, and an acquire candidate beside a flush that spares it
+     - ``lq_candidates_cover``
+     - smtbmc yices
+     - every cover reached within depth 5
+     - 13 s
 
 The A0 to A1 harness drives ``chl_sq`` and keeps its own record of the ROB position, kind and size of each entry, taken from the allocation inputs. Its rules come from Dispatch, Commit and ROB head, Flush request and flush, and Store address and store data in :doc:`interface`: slot 1 only with slot 0 and on another entry, allocation only of free entries and never in a flush cycle, kinds 1 to 6, commits only of live entries that the flush of the cycle does not kill, and at most one address transfer for each live store, LR, SC or AMO, which may name an op that the flush of the same cycle kills. ROB positions, ``sa_fault``, ``sa_ppn2``, the store data, the load searches and the atomic results are free. The harness derives the expected A1 contents from the address and the op's size without the queue's logic. The last byte is the address plus the size less one, and the op is split when that byte lies in another line. The first half then ends at byte 63, and the second line is the line of the last byte, or ``sa_ppn2`` with the last byte's line bits within the page when the last byte lies in another page. The second line and end are compared only for a split op, because the A1 search reads them only then. Helper invariants equate the valid bits, ROB positions, kinds and sizes of the entries with the harness's record.
 
 A flush in cycle N that kills the op of a store address transferred in N drops the transfer, as :doc:`interface` (Flush request and flush) requires, and A1 is not valid in N+1. A flush in N+1 does not clear A1. A store killed in N+1 is still in A1 in that cycle (``sq_a1_cover`` reaches this case), but every load it could find is younger and killed by the same flush, so ``lq_search`` makes no candidate of it.
 
-The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. The three proofs chain to the three-cycle flush request of the requirements. ``sq_a1`` puts a store address transferred in cycle N into A1 in N+1 with the line and byte range of the transfer. ``lq_search`` leaves its A1 inputs free, so it holds for whatever A1 carries, and gives the candidate in A2 in N+2 for each younger overlapping load that has passed S1 and is not dropped by the A2 filter. ``replay_flush`` then gives ``fr_valid`` in N+3 with ``fr_rob`` at or older than that load, unless a flush in N+1 or N+2 kills the load. The links are proved one unit at a time. They meet at the ports of ``chl_lsq``, which holds no logic, but the rules that ``replay_flush`` takes for its candidate inputs are not proved of ``chl_lq`` (see :doc:`known_issues`). A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
+The search harness drives ``chl_lq`` with free inputs and reads the recorded halves, mask row and forward source of each entry. The flush-request harness drives ``chl_replay`` with the candidate vectors, ROB positions and kill vector that ``chl_lq`` would present. Its inputs follow three rules. Every candidate position, ``fl_rob`` of a flush and a held ``fr_rob`` lie within the 256 positions from ``rob_head``, because the core never has more instructions in flight. Candidates are in program order counting from the LQ head, because entries are allocated in order. A candidate is killed exactly when a flush is at or older than it. The three proofs chain to the three-cycle flush request of the requirements. ``sq_a1`` puts a store address transferred in cycle N into A1 in N+1 with the line and byte range of the transfer. ``lq_search`` leaves its A1 inputs free, so it holds for whatever A1 carries, and gives the candidate in A2 in N+2 for each younger overlapping load that has passed S1 and is not dropped by the A2 filter. ``replay_flush`` then gives ``fr_valid`` in N+3 with ``fr_rob`` at or older than that load, unless a flush in N+1 or N+2 kills the load. The links are proved one unit at a time and meet at the ports of ``chl_lsq``, which holds no logic. ``lq_candidates`` proves of ``chl_lq`` the rules that ``replay_flush`` takes for its candidate inputs. The rule on a held ``fr_rob`` is one of the ROB, which commits nothing at or younger than ``fr_rob`` while the request is valid, and is not a property of ``chl_lq``. What remains outside the proofs is listed in :doc:`known_issues`. A line-crossing load whose first pass was in S1 in N is held to A3 and is not covered by ``lq_search``, but its candidate in A3 is covered by ``replay_flush`` like any other. The chain from A1 to A3 is also asserted in simulation (``a_flush_a3`` in the LQ checker).
+
+The candidate harness drives ``chl_lq`` under the rules of Dispatch, Commit and ROB head, and Flush request and flush in :doc:`interface`, and leaves the load pipes, the store address stage, the coherence port and the acquire check free. It keeps its own record of the LQ head, the number of entries and the ROB position of each entry, taken from the allocation, commit and flush inputs. One or two entries are allocated at the tail, slot 1 only with slot 0, never in a flush cycle and never beyond the size of the queue. Each allocated load is younger than every live load, and slot 1 is younger than slot 0. Up to two entries are committed from the head, never more than the queue holds and never one that the flush of the cycle kills. Every live position, every allocated position and ``fl_rob`` of a flush lie within the 256 positions from ``rob_head``, which is free in every cycle. The properties are asserted for all three kinds of candidate together, and the order is asserted for every pair of entries. Helper invariants equate the valid bits and ROB positions of the entries with the record, keep the record in ROB order from its head, and tie the searched and marked bits and the load-load candidates to valid entries. The record's head stands for the ``alloc_lq_head`` that ``chl_replay`` receives. ``alloc_queues`` proves that the valid LQ entries of ``chl_alloc`` run from its head to its tail and that its commit vectors name the oldest live entries, which is how the record moves, but the two are not joined in one proof. The search and candidate harnesses share the declarations and the instance of ``chl_lq`` (``dv/formal/lq_harness.vh``), and the m15 harness shares their input declarations (``dv/formal/lq_inputs.vh``).
+
+The LQ checker asserts the same rules in every test with the ``alloc_lq_head`` and ``rob_head`` of ``chl_lsq`` (``a_cand_live``, ``a_cand_in_flight``, ``a_cand_kill`` and ``a_cand_order``). ``a_cand_order`` compares each candidate with the nearest older candidate counting from the head, to avoid a check for each pair of the 96 entries. Together with ``a_cand_in_flight`` this gives the order of every pair. A run in which ``a_cand_order`` was changed to fire on every candidate after the first failed in ``latency_flush_request`` 1, so that test reaches two candidates in one cycle.
 
 The progress bound is ``LQ_ENTRIES`` / 2 = 4 cycles. The progress harness treats ``lq_waiting`` as the ready vector and gives the LQ and load pipe behaviour as rules: a picked load does not wait in the four cycles after its pick, unless its pick is bounced in the next cycle, when it may wait again from the cycle after the bounce. Each pipe bounces at most every other cycle, and only a pick of the cycle before. The LQ head moves forward only and never past a load that waits or is in the pipe. A ready load is passed over only when two older loads are picked, and no older load can be picked twice within four cycles without a bounce, so the seven older entries fill at most seven of the eight picks in four cycles. The bound is tight (the cover of three cycles passed over is reached). A bounce lets an older load be picked again two cycles later, which lengthens the wait of a younger one, and a flush cycle makes no pick. Neither is bounded by the harness. The bound holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the full and reduced sizes the rules allow ten older loads that keep replaying to take every pick, so no fixed bound follows from them there. The oldest ready load is always picked (``a_oldest`` in the replay checker).
 
