@@ -213,7 +213,7 @@ module lq_candidates (
   end
 
   wire [LQ_ENTRIES-1:0] candidate = lq_sl_cand | lq_ll_cand0 | lq_ll_cand1 | lq_acq_cand;
-  wire [LQ_ENTRIES-1:0] live_head = {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1} << head;
+  wire [LQ_ENTRIES-1:0] head_bit = {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1} << head;
 
   generate
     for (e = 0; e < LQ_ENTRIES; e = e + 1) begin : g_check
@@ -264,7 +264,7 @@ module lq_candidates (
   always @(*) begin
     if (!init) begin
       assert (count <= LQ_ENTRIES);
-      cover (|(lq_sl_cand & ~live_head));
+      cover (|(lq_sl_cand & ~head_bit));
       cover (|(lq_ll_cand0 & lq_kill));
       cover (|(lq_acq_cand & ~lq_kill) && fl_valid);
       cover (lq_sl_cand[head+1'b1] && lq_sl_cand[head+2'd2] && head != 0);
