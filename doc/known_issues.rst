@@ -19,7 +19,7 @@ Weaknesses of the tests
    * - the drop rule of the predictor's write buffer
      - ``mdp_write_buffer`` makes store-load requests in planned cycles, each replacing the one before, and checks at the ports which trainings are kept. No directed test makes trainings in consecutive cycles whose load or store already had a set, or a request that follows a flush which cancelled the one before, so those reach the buffer only in the random predictor tests
    * - the coalescing barrier of an LR, SC or AMO
-     - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers
+     - not visible at the ports, because these ops execute only with the store buffer empty, so no older entry is left for them to close. Only fences are tested as barriers in simulation. The proof ``sb_order_coal1`` lets every kind of SQ op commit with entries in the buffer, which is more than the port rules allow, and proves at 9 entries that each op that is not a store closes every entry to merges
    * - the reissue progress bound at the shipped sizes
      - the formal bound of four cycles holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the reduced and full sizes the port rules allow ten older loads that keep replaying to take every pick, so no fixed bound is proved there, and bounces and flushes are not bounded by the harness. The simulation checker asserts that the oldest ready load is always picked
    * - the joins of the flush request chain
