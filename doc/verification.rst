@@ -838,7 +838,7 @@ Coverage
    * - branch coverage
      - at least 90% of the branch arms of ``rtl/``, after exclusions
    * - coverage files
-     - every test line of the list has a ``coverage.dat`` in its Verilator run folder
+     - every test line of the list has a ``coverage.dat`` in its Verilator run folder. A line marked ``known`` whose run stopped before writing one is named in the output and not counted
    * - report
      - the merged report names every ``rtl/*.v`` file, and every record of it and of the coverage files is parsed
    * - exclusions

@@ -29,6 +29,7 @@ sub error { push @errors, $_[0]; print "error: $_[0]\n"; }
 
 # runs of the list, named as the runner names their folders
 my @runs;
+my %known;
 open(my $lh, "<", $list) or die "coverage.pl: cannot read $list\n";
 while (my $line = <$lh>) {
   $line =~ s/\r?\n$//;
@@ -44,6 +45,7 @@ while (my $line = <$lh>) {
     $run .= "_$suffix";
   }
   push @runs, $run;
+  $known{$run} = 1 if defined $flags && ",$flags," =~ /,known,/;
 }
 close($lh);
 error("$list: no test") unless @runs;
@@ -73,7 +75,14 @@ for my $run (@runs) {
   }
   push @missing, $run;
 }
-error("no coverage file from the run of $_") for @missing;
+# a run listed as a known issue may have stopped before Verilator wrote its file
+for my $run (@missing) {
+  if ($known{$run}) {
+    print "not counted: $run, a known issue, wrote no coverage file\n";
+  } else {
+    error("no coverage file from the run of $run");
+  }
+}
 printf "%d of %d runs wrote coverage\n", scalar(@dat_files), scalar(@runs);
 
 make_path($out);
