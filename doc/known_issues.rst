@@ -37,10 +37,6 @@ Checks not run yet
 
    * - Check
      - State
-   * - line and branch coverage and the cover points (``make coverage``)
-     - written and not yet run over the whole list, so it is not part of CI. The Verilator builds with line and user coverage did not finish compiling on a shared machine, and the script has only been run on small coverage files made by hand, on which it merges, parses and fails as it should. No coverage figure and no cover point hit has been measured. The cover checker is bound in every test of ``make test`` in both simulators, so its points compile and run, but their hits are counted only by the coverage build. ``make test`` writes no coverage files, and ``make coverage`` runs the list again with them
-   * - ``make formal``
-     - not in CI yet. It passes, with every task proved or covered, but the one timed run on the shared machine took longer than the budget of about six minutes, because of ``sb_order_coal1`` alone (see the test plan for the times). It has not been timed on an idle machine
    * - layout, equivalence of the routed netlist and the gate-level run (``make pnr``)
      - run outside CI, on the layout build only (reduced queues, full predictor table). The full design, about 398,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks. It passes on the synthesized netlist of the current RTL
    * - equivalence of the routed netlist

@@ -62,22 +62,27 @@ Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and th
 ## Building and testing
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. `make test` compiles each build once in each simulator and runs every line of the test lists on it.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator and slang lint of every shipped build, and the format check of `rtl/` |
+| `make test` | every line of the test lists in both simulators, each build compiled once in each, with a coverage file from every Verilator run |
+| `make elab` | the elaboration check of the full design: no latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | line and branch coverage of `rtl/` and the hits of the cover points, merged from the coverage files that `make test` left |
+| `make formal` | every proof task of the formal section of [doc/verification.rst](doc/verification.rst) in parallel, passing only when each ends with PASS |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run in the simulator against its named test |
 
 These targets run outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make coverage` | the test lists again with coverage files from the Verilator runs, then line and branch coverage of `rtl/` and the hits of the cover points |
-| `make formal` | every proof task of the formal section of [doc/verification.rst](doc/verification.rst) in parallel, passing only when each ends with PASS |
 | `make model` | the protocol models |
 | `make synth` | synthesis of the full design with its timing reports |
 | `make pnr` | synthesis and layout of the layout build (the reduced queues with the full 1,024-entry predictor table in four register-file macros), the equivalence check of the routed netlist and `smoke` on the synthesized netlist |
-
-Coverage and the formal proofs are not part of CI yet. The known issues say why and what they have measured so far.
 
 ## Measured results
 
