@@ -184,12 +184,33 @@ module tb;
   int budget = 200000;
   int stall_limit = 3000;
 
-  always @(posedge clk) begin
-    if (rst_n && !finished) begin
+  task automatic watchdog();
+    if (rst_n && reset_applied && !finished) begin
       if (ret_seq < gen_seq && cyc - last_progress > stall_limit)
         fail($sformatf("watchdog: no commit for %0d cycles, oldest is %s", stall_limit, op_state(ret_seq)));
       if (cyc > budget) fail($sformatf("watchdog: past the budget of %0d cycles", budget));
     end
+  endtask
+
+  // models
+  // The models share state through the package with blocking assignments, so they run from one process
+  // per edge in a fixed order rather than from processes of their own, whose order the simulator picks.
+  always @(posedge clk) begin
+    u_rob.at_rise();
+    u_agu.at_rise();
+    u_l1d.at_rise();
+    u_coh.at_rise();
+    watchdog();
+    if (!rst_n) reset_applied = 1'b1;
+    rng_stream = RNG_TEST;
+  end
+
+  always @(negedge clk) begin
+    u_rob.at_fall();
+    u_agu.at_fall();
+    u_l1d.at_fall();
+    u_coh.at_fall();
+    rng_stream = RNG_TEST;
   end
 
 `include "tb_tests.svh"
@@ -206,7 +227,7 @@ module tb;
     reg_req_wdata = 0;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
-    void'($urandom(seed));
+    rng_seed(seed);
     mem_salt = urand64();
     $display("test %s seed %0d lq %0d sq %0d sb %0d mdp_en %0d sb_coalesce %0d", test_name, seed, LQ_ENTRIES, SQ_ENTRIES,
              SB_ENTRIES, MDP_EN, SB_COALESCE);

@@ -96,31 +96,35 @@ module tb_agu
     la1_valid = cur[LA1] >= 0;
     sa_valid = cur[SA] >= 0;
     sd_valid = cur[SD] >= 0;
-    la0_idx = cur[LA0] >= 0 ? LQ_IDX_W'(prog[slot(cur[LA0])].idx) : LQ_IDX_W'($urandom);
-    la1_idx = cur[LA1] >= 0 ? LQ_IDX_W'(prog[slot(cur[LA1])].idx) : LQ_IDX_W'($urandom);
-    sa_idx = cur[SA] >= 0 ? SQ_IDX_W'(prog[slot(cur[SA])].idx) : SQ_IDX_W'($urandom);
-    sd_idx = cur[SD] >= 0 ? SQ_IDX_W'(prog[slot(cur[SD])].idx) : SQ_IDX_W'($urandom);
+    la0_idx = cur[LA0] >= 0 ? LQ_IDX_W'(prog[slot(cur[LA0])].idx) : LQ_IDX_W'(rand32());
+    la1_idx = cur[LA1] >= 0 ? LQ_IDX_W'(prog[slot(cur[LA1])].idx) : LQ_IDX_W'(rand32());
+    sa_idx = cur[SA] >= 0 ? SQ_IDX_W'(prog[slot(cur[SA])].idx) : SQ_IDX_W'(rand32());
+    sd_idx = cur[SD] >= 0 ? SQ_IDX_W'(prog[slot(cur[SD])].idx) : SQ_IDX_W'(rand32());
     la0_addr = cur[LA0] >= 0 ? prog[slot(cur[LA0])].addr : PA_W'(urand64());
     la1_addr = cur[LA1] >= 0 ? prog[slot(cur[LA1])].addr : PA_W'(urand64());
     sa_addr = cur[SA] >= 0 ? prog[slot(cur[SA])].addr : PA_W'(urand64());
     la0_ppn2 = cur[LA0] >= 0 ? prog[slot(cur[LA0])].ppn2 : PPN_W'(urand64());
     la1_ppn2 = cur[LA1] >= 0 ? prog[slot(cur[LA1])].ppn2 : PPN_W'(urand64());
     sa_ppn2 = cur[SA] >= 0 ? prog[slot(cur[SA])].ppn2 : PPN_W'(urand64());
-    la0_fault = cur[LA0] >= 0 ? prog[slot(cur[LA0])].fault : 1'($urandom);
-    la1_fault = cur[LA1] >= 0 ? prog[slot(cur[LA1])].fault : 1'($urandom);
-    sa_fault = cur[SA] >= 0 ? prog[slot(cur[SA])].fault : 1'($urandom);
-    la0_cause = (cur[LA0] >= 0 && prog[slot(cur[LA0])].fault) ? prog[slot(cur[LA0])].cause : 5'($urandom);
-    la1_cause = (cur[LA1] >= 0 && prog[slot(cur[LA1])].fault) ? prog[slot(cur[LA1])].cause : 5'($urandom);
-    sa_cause = (cur[SA] >= 0 && prog[slot(cur[SA])].fault) ? prog[slot(cur[SA])].cause : 5'($urandom);
+    la0_fault = cur[LA0] >= 0 ? prog[slot(cur[LA0])].fault : 1'(rand32());
+    la1_fault = cur[LA1] >= 0 ? prog[slot(cur[LA1])].fault : 1'(rand32());
+    sa_fault = cur[SA] >= 0 ? prog[slot(cur[SA])].fault : 1'(rand32());
+    la0_cause = (cur[LA0] >= 0 && prog[slot(cur[LA0])].fault) ? prog[slot(cur[LA0])].cause : 5'(rand32());
+    la1_cause = (cur[LA1] >= 0 && prog[slot(cur[LA1])].fault) ? prog[slot(cur[LA1])].cause : 5'(rand32());
+    sa_cause = (cur[SA] >= 0 && prog[slot(cur[SA])].fault) ? prog[slot(cur[SA])].cause : 5'(rand32());
     sd_data = cur[SD] >= 0 ? prog[slot(cur[SD])].data : urand64();
   endtask
 
   // a reset may fall between two falling edges, so offers are also dropped at the rising edge
-  always @(posedge clk) if (!rst_n) for (int p = 0; p < 4; p++) cur[p] = -1;
+  task automatic at_rise();
+    rng_stream = RNG_AGU;
+    if (!rst_n) for (int p = 0; p < 4; p++) cur[p] = -1;
+  endtask
 
-  always @(negedge clk) begin
-    if (!rst_n) drive_idle();
+  task automatic at_fall();
+    rng_stream = RNG_AGU;
+    if (!rst_n || !reset_applied) drive_idle();
     else if (!finished) drive();
-  end
+  endtask
 
 endmodule

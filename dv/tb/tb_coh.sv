@@ -12,14 +12,15 @@ module tb_coh
   bit pending;
   int sent_cycle;
 
-  always @(posedge clk) begin
+  task automatic at_rise();
+    rng_stream = RNG_COH;
     if (!rst_n) pending = 0;
-    else if (coh_valid && coh_ready) begin
+    else if (reset_applied && coh_valid && coh_ready) begin
       pending = 0;
       sent_cycle = cyc;
       coh_last_cyc = cyc;
     end
-  end
+  endtask
 
   // a line with a miss outstanding is left alone, so a fill never meets its own invalidation
   function automatic bit pick(output longint line);
@@ -36,8 +37,9 @@ module tb_coh
     return 0;
   endfunction
 
-  always @(negedge clk) begin
-    if (!rst_n) coh_valid = 0;
+  task automatic at_fall();
+    rng_stream = RNG_COH;
+    if (!rst_n || !reset_applied) coh_valid = 0;
     else if (!finished) begin
       if (!pending && coh_next_line >= 0) begin
         pending = 1;
@@ -50,15 +52,15 @@ module tb_coh
           pending = 1;
           coh_force = 0;
           coh_line = LINE_W'(line);
-          coh_kind = 1'($urandom);
+          coh_kind = 1'(rand32());
         end
       end
       coh_valid = pending;
       if (!pending) begin
         coh_line = LINE_W'(urand64());
-        coh_kind = 1'($urandom);
+        coh_kind = 1'(rand32());
       end
     end
-  end
+  endtask
 
 endmodule

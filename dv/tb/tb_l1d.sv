@@ -90,7 +90,7 @@ module tb_l1d
     rsp_t r;
     longint line = longint'(addr >> 6);
     r.due = cyc + 2;
-    r.tag = 4'($urandom);
+    r.tag = 4'(rand32());
     r.data = urand64();
     if (err_line.exists(line) && !all_hit) begin
       r.status = L1_ERROR;
@@ -245,9 +245,10 @@ module tb_l1d
   endtask
 
   // requests see the array as it was before this cycle's fill, stores and invalidations
-  always @(posedge clk) begin
+  task automatic at_rise();
+    rng_stream = RNG_L1D;
     if (!rst_n) reset_state();
-    else begin
+    else if (reset_applied) begin
       if (l1ld0_req_valid && l1ld0_req_ready) rsp_q[0].push_back(lookup(l1ld0_req_addr));
       if (l1ld1_req_valid && l1ld1_req_ready) rsp_q[1].push_back(lookup(l1ld1_req_addr));
       if (l1fill_valid) begin
@@ -276,7 +277,7 @@ module tb_l1d
         end
       end
     end
-  end
+  endtask
 
   function automatic int pick_fill();
     int best = -1;
@@ -297,8 +298,8 @@ module tb_l1d
   task automatic drive_rsp(int p);
     rsp_t r;
     bit v = 0;
-    r.status = 2'($urandom);
-    r.tag = 4'($urandom);
+    r.status = 2'(rand32());
+    r.tag = 4'(rand32());
     r.data = urand64();
     if (rsp_q[p].size() > 0 && rsp_q[p][0].due == cyc) begin
       r = rsp_q[p].pop_front();
@@ -321,8 +322,8 @@ module tb_l1d
   task automatic drive_atomic_rsp();
     l1at_rsp_valid = 0;
     l1at_rsp_data = urand64();
-    l1at_rsp_err = 1'($urandom);
-    l1at_rsp_sc_fail = 1'($urandom);
+    l1at_rsp_err = 1'(rand32());
+    l1at_rsp_sc_fail = 1'(rand32());
     if (atom_pend.size() == 0) return;
     begin
       int i = atom_pend[0];
@@ -353,14 +354,15 @@ module tb_l1d
     l1at_rsp_sc_fail = 0;
   endtask
 
-  always @(negedge clk) begin
-    if (!rst_n) drive_idle();
+  task automatic at_fall();
+    rng_stream = RNG_L1D;
+    if (!rst_n || !reset_applied) drive_idle();
     else if (!finished) begin
       drive_rsp(0);
       drive_rsp(1);
       fill_now = pick_fill();
       l1fill_valid = fill_now >= 0;
-      l1fill_tag = fill_now >= 0 ? 4'(fill_now) : 4'($urandom);
+      l1fill_tag = fill_now >= 0 ? 4'(fill_now) : 4'(rand32());
       refuse0 = !all_hit && (pct(pct_conflict) || conflict_force[0] > 0);
       refuse1 = !all_hit && (pct(pct_conflict) || conflict_force[1] > 0);
       if (conflict_force[0] > 0) conflict_force[0]--;
@@ -370,6 +372,6 @@ module tb_l1d
       l1at_req_ready = !pct(pct_atomic_stall);
       drive_atomic_rsp();
     end
-  end
+  endtask
 
 endmodule

@@ -43,6 +43,7 @@ package tb_pkg;
   int fail_count = 0;
   int cyc = 0;
   bit conservative = 1;
+  bit reset_applied = 0;
 
   function automatic void pass();
     if (!finished) begin
@@ -52,22 +53,52 @@ package tb_pkg;
     $finish;
   endfunction
 
+  function automatic bit [63:0] mix64(bit [63:0] x);
+    x = x + 64'h9e37_79b9_7f4a_7c15;
+    x = (x ^ (x >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    x = (x ^ (x >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return x ^ (x >> 31);
+  endfunction
+
+  // random streams
+  // Each model draws from a stream of its own, selected while its edge task runs, and the test's code
+  // from RNG_TEST. A shared generator would hand out its numbers in the order in which the simulator
+  // happens to run the processes of a time step, which differs between simulators and builds.
+  localparam int RNG_TEST = 0;
+  localparam int RNG_ROB = 1;
+  localparam int RNG_AGU = 2;
+  localparam int RNG_L1D = 3;
+  localparam int RNG_COH = 4;
+  localparam int RNG_STREAMS = 5;
+
+  int rng_stream = RNG_TEST;
+  bit [63:0] rng_state[RNG_STREAMS];
+
+  function automatic void rng_seed(int unsigned value);
+    for (int i = 0; i < RNG_STREAMS; i++) rng_state[i] = mix64({32'(i), value});
+  endfunction
+
+  function automatic bit [31:0] rand32();
+    rng_state[rng_stream] = rng_state[rng_stream] + 64'h9e37_79b9_7f4a_7c15;
+    return 32'(mix64(rng_state[rng_stream]) >> 32);
+  endfunction
+
   // random helpers
   function automatic int urand(int lo, int hi);
     if (hi <= lo) return lo;
-    return lo + int'($urandom % (hi - lo + 1));
+    return lo + int'(rand32() % (hi - lo + 1));
   endfunction
 
   function automatic bit pct(int percent);
-    return ($urandom % 100) < percent;
+    return (rand32() % 100) < percent;
   endfunction
 
   function automatic bit pml(int per_mille);
-    return ($urandom % 1000) < per_mille;
+    return (rand32() % 1000) < per_mille;
   endfunction
 
   function automatic bit [63:0] urand64();
-    return {$urandom, $urandom};
+    return {rand32(), rand32()};
   endfunction
 
   // program generation
@@ -276,13 +307,6 @@ package tb_pkg;
   bit [63:0] mem_l1[longint];
   bit [63:0] mem_ref[longint];
   bit [63:0] mem_salt;
-
-  function automatic bit [63:0] mix64(bit [63:0] x);
-    x = x + 64'h9e37_79b9_7f4a_7c15;
-    x = (x ^ (x >> 30)) * 64'hbf58_476d_1ce4_e5b9;
-    x = (x ^ (x >> 27)) * 64'h94d0_49bb_1331_11eb;
-    return x ^ (x >> 31);
-  endfunction
 
   function automatic bit [63:0] dw_init(longint dw);
     return mix64(dw ^ mem_salt);
@@ -657,12 +681,12 @@ package tb_pkg;
   endfunction
 
   function automatic int push_store(bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] data);
-    return push_op(1, addr, size, 1'($urandom), data);
+    return push_op(1, addr, size, 1'(rand32()), data);
   endfunction
 
   function automatic int push_atomic(bit [2:0] kind, bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] data,
                                      bit [3:0] fn, bit aq, bit rl);
-    int s = push_op(1, addr, size, 1'($urandom), data);
+    int s = push_op(1, addr, size, 1'(rand32()), data);
     if (s < 0) return s;
     prog[slot(s)].kind = kind;
     prog[slot(s)].junk[OP_AMO_LSB+:AMO_FN_W] = fn;
@@ -672,7 +696,7 @@ package tb_pkg;
   endfunction
 
   function automatic int push_fence(bit tso, bit pred_r, bit pred_w, bit succ_r, bit succ_w);
-    int s = push_op(1, PA_W'(urand64()), 2'($urandom), 1'($urandom), urand64());
+    int s = push_op(1, PA_W'(urand64()), 2'(rand32()), 1'(rand32()), urand64());
     if (s < 0) return s;
     prog[slot(s)].kind = tso ? KIND_FENCE_TSO : KIND_FENCE;
     if (!tso) begin
@@ -697,7 +721,7 @@ package tb_pkg;
     push_gap = pct(pct_rob_gap) ? urand(1, rob_gap_max) : 0;
     case (pick)
       0, 1: begin
-        s = push_atomic(KIND_LR, a, size, urand64(), 4'($urandom), 1'($urandom), 1'($urandom));
+        s = push_atomic(KIND_LR, a, size, urand64(), 4'(rand32()), 1'(rand32()), 1'(rand32()));
         lr_last_addr = a;
         lr_last_size = size;
         lr_last_valid = 1;
@@ -707,10 +731,10 @@ package tb_pkg;
           a = lr_last_addr;
           size = lr_last_size;
         end
-        s = push_atomic(KIND_SC, a, size, urand64(), 4'($urandom), 1'($urandom), 1'($urandom));
+        s = push_atomic(KIND_SC, a, size, urand64(), 4'(rand32()), 1'(rand32()), 1'(rand32()));
       end
-      4, 5, 6: s = push_atomic(KIND_AMO, a, size, urand64(), 4'(urand(0, 8)), 1'($urandom), 1'($urandom));
-      7, 8: s = push_fence(0, 1'($urandom), 1'($urandom), 1'($urandom), 1'($urandom));
+      4, 5, 6: s = push_atomic(KIND_AMO, a, size, urand64(), 4'(urand(0, 8)), 1'(rand32()), 1'(rand32()));
+      7, 8: s = push_fence(0, 1'(rand32()), 1'(rand32()), 1'(rand32()), 1'(rand32()));
       default: s = push_fence(1, 0, 0, 0, 0);
     endcase
     push_gap = 0;
@@ -748,7 +772,7 @@ package tb_pkg;
     // few addresses on remote lines, so that loads of one address meet often
     if (remote) offset = 8 * urand(0, 1) + n * urand(0, 8 / n - 1);
     push_gap = pct(pct_rob_gap) ? urand(1, rob_gap_max) : 0;
-    s = push_op(st, {line[PA_W-7:0], 6'(offset)}, size, 1'($urandom), urand64());
+    s = push_op(st, {line[PA_W-7:0], 6'(offset)}, size, 1'(rand32()), urand64());
     push_gap = 0;
     if (s < 0) return;
     if (st && pct_late_store > 0 && pct(pct_late_store)) prog[slot(s)].addr_delay += urand(4, late_store_max);
@@ -882,7 +906,7 @@ package tb_pkg;
       o.addr = addr;
       o.data = data;
       o.pc = 64'h8000_0000 + 4 * longint'(urand(0, pc_pool - 1));
-      o.junk = 16'($urandom) & 16'hffc0;
+      o.junk = 16'(rand32()) & 16'hffc0;
       o.fault = 0;
       o.cause = 0;
       o.rob = 9'((next_pos + push_gap) & 511);

@@ -876,9 +876,10 @@ module tb_rob
     expect_q = keep;
   endtask
 
-  always @(posedge clk) begin
+  task automatic at_rise();
+    rng_stream = RNG_ROB;
     if (!rst_n) reset_state();
-    else begin
+    else if (reset_applied) begin
       check_sb_room();
       sample_addresses();
       sample_results();
@@ -891,7 +892,7 @@ module tb_rob
       sample_flush_request();
       check_expectations();
     end
-  end
+  endtask
 
   // drive side
   function automatic void plan_commit();
@@ -1027,28 +1028,29 @@ module tb_rob
     dp_ld1_valid = grp_ld[1] >= 0;
     dp_sq0_valid = grp_sq[0] >= 0;
     dp_sq1_valid = grp_sq[1] >= 0;
-    dp_ld0_rob = grp_ld[0] >= 0 ? prog[slot(grp_ld[0])].rob : 9'($urandom);
-    dp_ld1_rob = grp_ld[1] >= 0 ? prog[slot(grp_ld[1])].rob : 9'($urandom);
-    dp_sq0_rob = grp_sq[0] >= 0 ? prog[slot(grp_sq[0])].rob : 9'($urandom);
-    dp_sq1_rob = grp_sq[1] >= 0 ? prog[slot(grp_sq[1])].rob : 9'($urandom);
-    dp_ld0_pc = grp_ld[0] >= 0 ? prog[slot(grp_ld[0])].pc : 64'($urandom);
-    dp_ld1_pc = grp_ld[1] >= 0 ? prog[slot(grp_ld[1])].pc : 64'($urandom);
-    dp_sq0_pc = grp_sq[0] >= 0 ? prog[slot(grp_sq[0])].pc : 64'($urandom);
-    dp_sq1_pc = grp_sq[1] >= 0 ? prog[slot(grp_sq[1])].pc : 64'($urandom);
-    dp_ld0_op = grp_ld[0] >= 0 ? op_word(grp_ld[0]) : 16'($urandom);
-    dp_ld1_op = grp_ld[1] >= 0 ? op_word(grp_ld[1]) : 16'($urandom);
-    dp_sq0_op = grp_sq[0] >= 0 ? op_word(grp_sq[0]) : 16'($urandom);
-    dp_sq1_op = grp_sq[1] >= 0 ? op_word(grp_sq[1]) : 16'($urandom);
+    dp_ld0_rob = grp_ld[0] >= 0 ? prog[slot(grp_ld[0])].rob : 9'(rand32());
+    dp_ld1_rob = grp_ld[1] >= 0 ? prog[slot(grp_ld[1])].rob : 9'(rand32());
+    dp_sq0_rob = grp_sq[0] >= 0 ? prog[slot(grp_sq[0])].rob : 9'(rand32());
+    dp_sq1_rob = grp_sq[1] >= 0 ? prog[slot(grp_sq[1])].rob : 9'(rand32());
+    dp_ld0_pc = grp_ld[0] >= 0 ? prog[slot(grp_ld[0])].pc : 64'(rand32());
+    dp_ld1_pc = grp_ld[1] >= 0 ? prog[slot(grp_ld[1])].pc : 64'(rand32());
+    dp_sq0_pc = grp_sq[0] >= 0 ? prog[slot(grp_sq[0])].pc : 64'(rand32());
+    dp_sq1_pc = grp_sq[1] >= 0 ? prog[slot(grp_sq[1])].pc : 64'(rand32());
+    dp_ld0_op = grp_ld[0] >= 0 ? op_word(grp_ld[0]) : 16'(rand32());
+    dp_ld1_op = grp_ld[1] >= 0 ? op_word(grp_ld[1]) : 16'(rand32());
+    dp_sq0_op = grp_sq[0] >= 0 ? op_word(grp_sq[0]) : 16'(rand32());
+    dp_sq1_op = grp_sq[1] >= 0 ? op_word(grp_sq[1]) : 16'(rand32());
     cm_valid = cm_n > 0;
     cm_ld_cnt = 2'(cm_lds);
     cm_sq_cnt = 2'(cm_sqs);
     fl_valid = fl_now;
-    fl_rob = fl_now ? fl_pos : 9'($urandom);
+    fl_rob = fl_now ? fl_pos : 9'(rand32());
     rob_head = head_pos();
   endtask
 
-  always @(negedge clk) begin
-    if (!rst_n) begin
+  task automatic at_fall();
+    rng_stream = RNG_ROB;
+    if (!rst_n || !reset_applied) begin
       grp_n = 0;
       cm_n = 0;
       fl_now = 0;
@@ -1061,6 +1063,6 @@ module tb_rob
       plan_dispatch();
       drive();
     end
-  end
+  endtask
 
 endmodule

@@ -397,7 +397,7 @@
           longint line = stream_line++;
           bit [PA_W-1:0] a = PA_W'((line <<< 6) + urand(0, 64 / nbytes(size) - 1) * nbytes(size));
           if (k == kinds) void'(push_store(a, size, urand64()));
-          else void'(push_load(a, size, 1'($urandom)));
+          else void'(push_load(a, size, 1'(rand32())));
         end
       end
       if (cyc - t0 > 20 * ops) fail("throughput run did not finish");
@@ -425,7 +425,7 @@
       st = push_store(at(line, 16), SIZE_DOUBLE, v);
       for (int size = 0; size < 4; size++)
         for (int off = 0; off < 8; off += nbytes(2'(size))) begin
-          int s = push_load(at(line, 16 + off), 2'(size), 1'($urandom));
+          int s = push_load(at(line, 16 + off), 2'(size), 1'(rand32()));
           hold(s);
           lds.push_back(s);
         end
@@ -679,8 +679,8 @@
       older = push_store(at(0, offset), SIZE_DOUBLE, v);
       younger = push_store(at(0, offset + first), narrow ? SIZE_WORD : SIZE_DOUBLE, ~v);
       contained = push_load(at(0, offset + first + nbytes(size) * urand(0, span / nbytes(size) - 1)), size,
-                            1'($urandom));
-      whole = push_load(at(0, offset), SIZE_DOUBLE, 1'($urandom));
+                            1'(rand32()));
+      whole = push_load(at(0, offset), SIZE_DOUBLE, 1'(rand32()));
       hold(contained);
       hold(whole);
       wait_done(older);
@@ -994,7 +994,7 @@
       if (!covered || two) held.push_back(push_store(at(1, 8 * round), SIZE_DOUBLE, urand64()));
       if (covered) held.push_back(push_store(at(0, 8 * round), SIZE_DOUBLE, urand64()));
       foreach (held[i]) prog[slot(held[i])].addr_hold = 1;
-      ld = push_load(addr, size, 1'($urandom));
+      ld = push_load(addr, size, 1'(rand32()));
       prog[slot(ld)].port = pipe;
       hold(ld);
       wait_disp(ld);
@@ -1564,7 +1564,7 @@
     reg_expect(REG_CTRL, 32'h7, "CTRL write");
     reg_write(REG_CTRL, 32'h2);
     reg_expect(REG_CTRL, 32'h2, "CTRL write");
-    v = $urandom;
+    v = rand32();
     reg_write(REG_MDP_CLEAR, v);
     reg_expect(REG_MDP_CLEAR, v, "MDP_CLEAR write");
     reg_write(REG_MDP_CLEAR, MDP_CLEAR_RESET);
@@ -1573,7 +1573,7 @@
     reg_write(8'h0c, 32'hffff_ffff);
     reg_expect(8'h0c, 0, "unmapped offset after a write");
     for (int a = REG_CNT_LOADS; a <= REG_CNT_PRED_WAIT; a += 4) begin
-      v = $urandom;
+      v = rand32();
       reg_write(8'(a), v);
       reg_expect(8'(a), v, "counter write");
       reg_write(8'(a), 0);

@@ -14,11 +14,11 @@
 
   // ops
   function automatic int push_lr(bit [PA_W-1:0] addr, bit [1:0] size, bit aq = 0, bit rl = 0);
-    return push_atomic(KIND_LR, addr, size, urand64(), 4'($urandom), aq, rl);
+    return push_atomic(KIND_LR, addr, size, urand64(), 4'(rand32()), aq, rl);
   endfunction
 
   function automatic int push_sc(bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] data, bit aq = 0, bit rl = 0);
-    return push_atomic(KIND_SC, addr, size, data, 4'($urandom), aq, rl);
+    return push_atomic(KIND_SC, addr, size, data, 4'(rand32()), aq, rl);
   endfunction
 
   function automatic int push_amo(bit [3:0] fn, bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] data, bit aq = 0,
@@ -91,8 +91,8 @@
             operand = operand | top;
           end
           void'(push_store(a, sz, old));
-          amos.push_back(push_amo(4'(fn), a, sz, operand, 1'($urandom), 1'($urandom)));
-          loads.push_back(push_load(a, sz, 1'($urandom)));
+          amos.push_back(push_amo(4'(fn), a, sz, operand, 1'(rand32()), 1'(rand32())));
+          loads.push_back(push_load(a, sz, 1'(rand32())));
           hold(loads[loads.size()-1]);
           olds.push_back(old);
           operands.push_back(operand);

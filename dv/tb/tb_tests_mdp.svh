@@ -30,7 +30,7 @@
     bit [PA_W-1:0] a = loop_addr(iteration);
     bit [1:0] size = 2'(urand(0, 3));
     int st = push_store(a, SIZE_DOUBLE, urand64());
-    int ld = push_load(a + PA_W'(nbytes(size) * urand(0, 8 / nbytes(size) - 1)), size, 1'($urandom));
+    int ld = push_load(a + PA_W'(nbytes(size) * urand(0, 8 / nbytes(size) - 1)), size, 1'(rand32()));
     prog[slot(st)].pc = loop_pc_store;
     prog[slot(st)].addr_delay = LOOP_STORE_DELAY;
     prog[slot(st)].data_delay = urand(1, 3);
@@ -336,7 +336,7 @@
       else wait_sent(st);
       wait_disp(st);
       tick(2);
-      ld = push_load(kind == 1 ? a + 8 : a, 2'(urand(0, 3)), 1'($urandom));
+      ld = push_load(kind == 1 ? a + 8 : a, 2'(urand(0, 3)), 1'(rand32()));
       prog[slot(ld)].pc = MDP_PC_LOAD;
       prog[slot(ld)].port = round % 2;
       wait_sent(ld);
@@ -523,7 +523,7 @@
       st = push_store(a, SIZE_DOUBLE, urand64());
       if (kind == 1) covering = push_store(a, SIZE_DOUBLE, urand64());
       if (kind == 3) ld = push_load(a + 4, SIZE_DOUBLE, 0);
-      else ld = push_load(a, SIZE_WORD, 1'($urandom));
+      else ld = push_load(a, SIZE_WORD, 1'(rand32()));
       other = push_load(at((round + 1) % 4, 8 * (7 - round)), SIZE_DOUBLE, 0);
       if (earlier >= 0) begin
         prog[slot(earlier)].pc = MDP_PC_STORE;
@@ -723,7 +723,7 @@
     bit [31:0] build;
     bit [31:0] clear_values[5];
     bit [31:0] v;
-    clear_values = '{0, 1, 32'hffff_ffff, 32'h8000_0000, $urandom};
+    clear_values = '{0, 1, 32'hffff_ffff, 32'h8000_0000, rand32()};
     build = (LQ_ENTRIES << BUILD_LQ_LSB) | (SQ_ENTRIES << BUILD_SQ_LSB) | (SB_ENTRIES << BUILD_SB_LSB) |
         (MDP_EN << BUILD_MDP_EN_BIT) | (SB_COALESCE << BUILD_COALESCE_BIT) | (BUILD_VERSION << BUILD_VERSION_LSB);
     reg_read(REG_BUILD, v);
@@ -742,7 +742,7 @@
     reg_expect(REG_BUILD, build, "BUILD after a write");
     reg_write(REG_BUILD, 0);
     reg_expect(REG_BUILD, build, "BUILD after a write");
-    v = $urandom;
+    v = rand32();
     reg_write(REG_CNT_PRED_WAIT, v);
     reg_expect(REG_CNT_PRED_WAIT, v, "PRED_WAIT write");
 

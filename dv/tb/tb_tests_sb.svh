@@ -485,7 +485,7 @@
     while (st_loads + st_stores < gen_target) begin
       if (cyc > budget / 2) fail("random program with merging toggled did not finish");
       tick(urand(20, 120));
-      coalesce_write(1'($urandom));
+      coalesce_write(1'(rand32()));
     end
     gen_random = 0;
     $display("coalesce: %0d merges under random toggles", st_merges);
@@ -514,7 +514,7 @@
       end
       for (int size = 0; size < 4; size++)
         for (int off = 0; off < 8; off += nbytes(2'(size))) begin
-          int s = push_load(base + PA_W'(off), 2'(size), 1'($urandom));
+          int s = push_load(base + PA_W'(off), 2'(size), 1'(rand32()));
           prog[slot(s)].port = urand(0, 1);
           hold(s);
           lds.push_back(s);
