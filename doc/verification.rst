@@ -239,7 +239,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``flush_crossing_source``
      - an 8-byte load at line offset 60 takes its halves from different sources, and a byte store S between them in age gets its address in cycle N after the load has written back. Five rounds: an older store X on the first half and a younger Y on the second with S on Y's half, the L1D on the first half and Y on the second with S on either half, a store buffer entry on the first half and Y on the second with S on Y's half, and Y on the first half and X on the second with S on Y's half. The first writeback must show the planned sources, and each round must raise a store-load request for the load by N+3
    * - ``flush_cancel_candidate``
-     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3
+     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3. Each op takes a PC of its own on a predictor entry of its own, so that no load is predicted to wait for a store whose address the test holds
    * - ``flush_wait_s3``
      - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round. Rounds 5 and 6 do the same with an 8-byte load at line offset 60 and a store of its first half, whose second pass is refused or misses in N+1, so the load goes to a wait in S3 in N+3. Its request must be output by N+4
    * - ``coalesce_pair``
