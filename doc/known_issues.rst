@@ -24,6 +24,8 @@ Weaknesses of the tests
      - the formal bound of four cycles holds only while ``LQ_ENTRIES`` / 2 is at most five cycles, the earliest return of a picked load. At the reduced and full sizes the port rules allow ten older loads that keep replaying to take every pick, so no fixed bound is proved there, and bounces and flushes are not bounded by the harness. The simulation checker asserts that the oldest ready load is always picked
    * - the A0 to A1 step of the flush request chain
      - the register from a store address transfer into A1 of the store address pipe is not part of any proof. The proofs cover A1 to A3, and the chain from the transfer is asserted in simulation (``a_flush_a3``)
+   * - predictor entries in directed tests
+     - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. Every line of the list passes in the simulator with the present random streams, and only ``flush_cancel_candidate`` gives its ops PCs of their own
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
 
