@@ -40,7 +40,7 @@ Testbench
 
 The models share their state through the package ``tb_pkg``. Monitors sample at the rising edge of ``clk`` and drivers change their inputs at the falling edge, so a value sampled at an edge is the value of the cycle that edge ends. ``tb_pkg::cyc`` numbers the cycles. Reset is asserted between edges and released one time unit after a rising edge, as the output of a reset synchronizer would be. At reset every model and bound checker drops the requests it holds outstanding, as the unit does, and the L1D model sends no response, fill or atomic answer for requests taken before it.
 
-The models change the shared state with blocking assignments, so they do not run as processes of their own. ``tb`` calls each model's task for the rising edge and then each model's task for the falling edge from one process per edge, in the order ROB, address generation, L1D, coherence. A model therefore sees the updates that the models before it made at the same edge, whatever order the simulator gives the processes of a time step. Until the first rising edge that finds ``rst_n`` low the models drive every valid low, take no sample and run no check, because the outputs of the unit and the state of the models are not defined before reset. This matters in the runs from random initial state, in which the first falling edge can come at time 0.
+The models change the shared state with blocking assignments, so they do not run as processes of their own. ``tb`` has one process for each edge, which calls the models' tasks for that edge in the order ROB, address generation, L1D, coherence. A model therefore sees the updates that the models before it made at the same edge, whatever order the simulator gives the processes of a time step. Until a rising edge has found ``rst_n`` low the models drive every valid low, take no sample and run no check, because the outputs of the unit and the state of the models are not defined before reset. This matters in the runs from random initial state, in which the first falling edge can come at time 0.
 
 Random numbers come from the testbench's own generator rather than from ``$urandom``. It keeps one stream for the test's code and one for each model, all seeded from ``+SEED``, and the edge tasks select their model's stream. Verilator shares one generator among all processes, so the draws of each model would otherwise depend on the order in which the processes of a time step run, which changes with the build options (coverage, for example). With its own streams the testbench makes the same draws for a seed in both simulators.
 
