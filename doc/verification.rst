@@ -38,7 +38,11 @@ Testbench
      - none
      - bound into ``chl_lsq``, holds a shadow of both queues built from the port transfers and asserts the port rules
 
-The models share their state through the package ``tb_pkg``. Monitors sample at the rising edge of ``clk`` and drivers change their inputs at the falling edge, so a value sampled at an edge is the value of the cycle that edge ends. ``tb_pkg::cyc`` numbers the cycles. Reset is asserted between edges and released one time unit after a rising edge, as the output of a reset synchronizer would be. At reset every model and bound checker drops the requests it holds outstanding, as the unit does, and the L1D model sends no response, fill or atomic answer for requests taken before it. Each test seeds the random generator once from ``+SEED`` with ``$urandom(seed)``.
+The models share their state through the package ``tb_pkg``. Monitors sample at the rising edge of ``clk`` and drivers change their inputs at the falling edge, so a value sampled at an edge is the value of the cycle that edge ends. ``tb_pkg::cyc`` numbers the cycles. Reset is asserted between edges and released one time unit after a rising edge, as the output of a reset synchronizer would be. At reset every model and bound checker drops the requests it holds outstanding, as the unit does, and the L1D model sends no response, fill or atomic answer for requests taken before it.
+
+The models change the shared state with blocking assignments, so they do not run as processes of their own. ``tb`` has one process for each edge, which calls the models' tasks for that edge in the order ROB, address generation, L1D, coherence. A model therefore sees the updates that the models before it made at the same edge, whatever order the simulator gives the processes of a time step. Until a rising edge has found ``rst_n`` low the models drive every valid low, take no sample and run no check, because the outputs of the unit and the state of the models are not defined before reset. This matters in the runs from random initial state, in which the first falling edge can come at time 0.
+
+Random numbers come from the testbench's own generator rather than from ``$urandom``. It keeps one stream for the test's code and one for each model, all seeded from ``+SEED``, and the edge tasks select their model's stream. Verilator shares one generator among all processes, so the draws of each model would otherwise depend on the order in which the processes of a time step run, which changes with the build options (coverage, for example). With its own streams the testbench makes the same draws for a seed in both simulators.
 
 Programs
 ~~~~~~~~
@@ -235,7 +239,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``flush_crossing_source``
      - an 8-byte load at line offset 60 takes its halves from different sources, and a byte store S between them in age gets its address in cycle N after the load has written back. Five rounds: an older store X on the first half and a younger Y on the second with S on Y's half, the L1D on the first half and Y on the second with S on either half, a store buffer entry on the first half and Y on the second with S on Y's half, and Y on the first half and X on the second with S on Y's half. The first writeback must show the planned sources, and each round must raise a store-load request for the load by N+3
    * - ``flush_cancel_candidate``
-     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3
+     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3. Each op takes a PC of its own on a predictor entry of its own, so that no load is predicted to wait for a store whose address the test holds
    * - ``flush_wait_s3``
      - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round. Rounds 5 and 6 do the same with an 8-byte load at line offset 60 and a store of its first half, whose second pass is refused or misses in N+1, so the load goes to a wait in S3 in N+3. Its request must be output by N+4
    * - ``coalesce_pair``

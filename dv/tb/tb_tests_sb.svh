@@ -125,6 +125,11 @@
       l1 = push_load(at(0, 8 * (round % 4)), SIZE_DOUBLE, 0);
       s2 = push_store(at(1, 8 * (round % 4)), SIZE_DOUBLE, urand64());
       l2 = push_load(at(1, 8 * (round % 4)), SIZE_DOUBLE, 0);
+
+      // A PC drawn from the pool can share a predictor entry with an op trained in an earlier round, and
+      // the load would then wait for a store whose address is held. Each op takes a PC of its own, and these
+      // PCs fall on distinct predictor entries.
+      for (int s = s1; s <= l2; s++) prog[slot(s)].pc = 64'h8000_1000 + 4 * longint'(s);
       prog[slot(s1)].addr_hold = 1;
       prog[slot(s2)].addr_hold = 1;
       hold(l1);
@@ -485,7 +490,7 @@
     while (st_loads + st_stores < gen_target) begin
       if (cyc > budget / 2) fail("random program with merging toggled did not finish");
       tick(urand(20, 120));
-      coalesce_write(1'($urandom));
+      coalesce_write(1'(rand32()));
     end
     gen_random = 0;
     $display("coalesce: %0d merges under random toggles", st_merges);
@@ -514,7 +519,7 @@
       end
       for (int size = 0; size < 4; size++)
         for (int off = 0; off < 8; off += nbytes(2'(size))) begin
-          int s = push_load(base + PA_W'(off), 2'(size), 1'($urandom));
+          int s = push_load(base + PA_W'(off), 2'(size), 1'(rand32()));
           prog[slot(s)].port = urand(0, 1);
           hold(s);
           lds.push_back(s);
