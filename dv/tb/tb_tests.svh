@@ -1144,6 +1144,121 @@
     fill_manual = 0;
   endtask
 
+  // line-crossing load whose first half misses, fill of its tag near the second half's S3
+  task automatic t_split_fill();
+    bit [7:0] counters[7] = '{REG_CNT_REPLAY_MISS, REG_CNT_REPLAY_BANK, REG_CNT_REPLAY_DATA, REG_CNT_REPLAY_ADDR,
+                              REG_CNT_REPLAY_OVERLAP, REG_CNT_FORWARDS, REG_CNT_PRED_WAIT};
+    string names[7] = '{"REPLAY_MISS", "REPLAY_BANK", "REPLAY_DATA", "REPLAY_ADDR", "REPLAY_OVERLAP", "FORWARDS",
+                        "PRED_WAIT"};
+    int offsets[4] = '{60, 57, 62, 63};
+    bit [1:0] sizes[4] = '{SIZE_DOUBLE, SIZE_DOUBLE, SIZE_WORD, SIZE_HALF};
+    string counter_error = "";
+    make_pools(8, 0);
+    all_present();
+    fill_manual = 1;
+    for (int round = 0; round < 8; round++) begin
+      int pipe = round / 4;
+      int plan = round % 4;
+      bit second_miss = plan == 1;
+      int lag = plan == 2 ? 3 : (plan == 3 ? 5 : 4);
+      int last_event = lag > 4 ? lag : 4;
+      longint line = line_pool[round];
+      bit [31:0] base[7];
+      bit [31:0] rise[7];
+      bit [31:0] got;
+      bit [63:0] want;
+      int ld;
+      int n;
+      int tag = -1;
+      int tag2 = -1;
+      bit [1:0] status[2];
+      int rsp_tag[2];
+      bit rsp_seen[2];
+      bit fill_seen;
+      int reissue;
+
+      line_present[line] = 0;
+      line_present[line+1] = !second_miss;
+      ld = push_load(at(round, offsets[plan]), sizes[plan], 1);
+      hold(ld);
+      prog[slot(ld)].port = pipe;
+      wait_disp(ld);
+      foreach (counters[i]) reg_read(counters[i], base[i]);
+      tick(3);
+
+      // first half S1 in N+1, second half S1 in N+2, their S3 in N+3 and N+4
+      let_addr(ld);
+      n = cyc;
+      rsp_seen = '{0, 0};
+      fill_seen = 0;
+      for (int c = n; c <= n + 5; c++) begin
+        if (c == n + 2) tag = mshr_of(line);
+        if (c == n + 3 && second_miss) tag2 = mshr_of(line + 1);
+        if (c == n + lag && tag >= 0) fill_requests.push_back(tag);
+        if (c == n + 5 && tag2 >= 0) fill_requests.push_back(tag2);
+        @(negedge clk);
+        #1;
+        if (c == n + 3 || c == n + 4) begin
+          int h = c - n - 3;
+          rsp_seen[h] = pipe ? l1ld1_rsp_valid : l1ld0_rsp_valid;
+          status[h] = pipe ? l1ld1_rsp_status : l1ld0_rsp_status;
+          rsp_tag[h] = pipe ? int'(l1ld1_rsp_tag) : int'(l1ld0_rsp_tag);
+        end
+        if (c == n + lag) fill_seen = l1fill_valid && tag >= 0 && int'(l1fill_tag) == tag;
+        tick();
+      end
+
+      wait_done(ld, 60);
+      if (prog[slot(ld)].t_addr != n || prog[slot(ld)].addr_pipe != pipe)
+        fail($sformatf("setup: load address in cycle %0d on la%0d, wanted %0d on la%0d", prog[slot(ld)].t_addr,
+                       prog[slot(ld)].addr_pipe, n, pipe));
+      if (!request_at(pipe, n + 1, line) || !request_at(pipe, n + 2, line + 1))
+        fail("setup: halves not requested in N+1 and N+2 on the load's own pipe");
+      if (tag < 0) fail("setup: first half left no miss outstanding");
+      if (!rsp_seen[0] || status[0] != L1_MISS || rsp_tag[0] != tag)
+        fail($sformatf("setup: first half answered valid %0d status %0d tag %0d in N+3, wanted a miss with tag %0d",
+                       rsp_seen[0], status[0], rsp_tag[0], tag));
+      if (second_miss && (tag2 < 0 || tag2 == tag || !rsp_seen[1] || status[1] != L1_MISS || rsp_tag[1] != tag2))
+        fail($sformatf("setup: second half answered valid %0d status %0d tag %0d in N+4, wanted a miss with tag %0d",
+                       rsp_seen[1], status[1], rsp_tag[1], tag2));
+      if (!second_miss && (!rsp_seen[1] || status[1] != L1_HIT))
+        fail($sformatf("setup: second half answered valid %0d status %0d in N+4, wanted a hit", rsp_seen[1],
+                       status[1]));
+      if (!fill_seen) fail($sformatf("setup: no fill of tag %0d in N+%0d", tag, lag));
+
+      // the wait is recorded at the end of N+4 and ends at most one cycle after its fill
+      reissue = first_request(ld, n + 5);
+      if (reissue < 0 || reissue > n + last_event + 3)
+        fail($sformatf("round %0d: load with its fill in N+%0d reissued with S1 in N+%0d, expected by N+%0d", round, lag,
+                       reissue - n, last_event + 3));
+      if (prog[slot(ld)].t_done > n + last_event + 7)
+        fail($sformatf("round %0d: load with its fill in N+%0d written back in N+%0d, expected by N+%0d", round, lag,
+                       prog[slot(ld)].t_done - n, last_event + 7));
+      want = 0;
+      for (int i = 0; i < nbytes(sizes[plan]); i++) want[8*i+:8] = ref_byte(longint'(at(round, offsets[plan])) + i);
+      want = extend(want, sizes[plan], 1);
+      if (prog[slot(ld)].res !== want)
+        fail($sformatf("round %0d: load returned %h, the reference model gives %h", round, prog[slot(ld)].res, want));
+      wait_idle();
+      tick(2);
+
+      // one miss replay and nothing else
+      foreach (counters[i]) begin
+        reg_read(counters[i], got);
+        rise[i] = got - base[i];
+        if (rise[i] != 32'(i == 0) && counter_error == "")
+          counter_error = $sformatf("round %0d: %s rose by %0d, expected %0d", round, names[i], rise[i], i == 0);
+      end
+      $display("split: la%0d, second half %s, fill in N+%0d, reissue S1 in N+%0d, written back in N+%0d, %s",
+               pipe, second_miss ? "missing" : "hitting", lag, reissue - n, prog[slot(ld)].t_done - n,
+               $sformatf("REPLAY_MISS +%0d, REPLAY_BANK +%0d", rise[0], rise[1]));
+    end
+    fill_manual = 0;
+
+    // counters are checked last, so that the timing and data of every round are checked first
+    if (counter_error != "") fail(counter_error);
+  endtask
+
   // dispatch after flush
   task automatic t_flush_dispatch();
     int checked = 0;
@@ -2447,7 +2562,7 @@
       "review_commit_snapshot", "review_wake_data_s1", "review_wake_data_s2", "review_wake_data_s3",
           "review_wake_fill_s1", "review_wake_fill_s2", "review_wake_fill_s3", "review_link_reuse",
           "review_group_split", "review_forward_source", "review_forward_marked", "review_split_load",
-          "flush_linked_store", "order_invalidate":
+          "flush_linked_store", "order_invalidate", "split_fill_s3":
         return GROUP_REVIEW;
       default: return 0;
     endcase
@@ -2537,6 +2652,7 @@
       "review_split_load": t_split_load();
       "flush_linked_store": t_flush_linked();
       "order_invalidate": t_order_inval();
+      "split_fill_s3": t_split_fill();
       default: fail($sformatf("test %s is not in its group", test_base));
     endcase
     test_done = 1;
