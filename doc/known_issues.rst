@@ -6,7 +6,15 @@ Each line is a failing test, a weakness of the tests, a check that is not run ye
 Failing tests
 -------------
 
-No test of ``dv/tests/tests.txt`` is marked ``known``. Failing tests are marked so there, run in ``make test`` without failing it, and are listed here with their reason.
+Failing tests are marked ``known`` in ``dv/tests/tests.txt``, run in ``make test`` without failing it, and are listed here with their reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``split_fill_s3`` (every line)
+     - the replay of a line-crossing load whose first half missed with tag T is counted in REPLAY_BANK instead of REPLAY_MISS when the fill of T comes in the S3 cycle of either half (N+3 or N+4). Both requests were accepted and the first was answered with a miss, so no bank conflict took place. The counts are right when the fill comes in N+5. In every round the load reissues with S1 in N+7 and is written back in N+11 with the reference model's data on both pipes, so only the counter check fails
 
 Weaknesses of the tests
 -----------------------
