@@ -24,6 +24,8 @@ Weaknesses of the tests
 
    * - Weakness
      - State
+   * - the replay counters of a one-line load whose fill comes in its S1, S2 or S3 cycle
+     - ``review_wake_fill_s1`` to ``_s3`` check no counters. With counter reads added by hand to those tests and run once in the simulator, each such load raised REPLAY_BANK and not REPLAY_MISS, as in ``split_fill_s3``
    * - the drop rule of the predictor's write buffer
      - ``mdp_write_buffer`` makes store-load requests in planned cycles, each replacing the one before, and checks at the ports which trainings are kept. No directed test makes trainings in consecutive cycles whose load or store already had a set, or a request that follows a flush which cancelled the one before, so those reach the buffer only in the random predictor tests
    * - the coalescing barrier of an LR, SC or AMO
