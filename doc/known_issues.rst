@@ -36,6 +36,8 @@ Weaknesses of the tests
      - ``sq_a1``, ``lq_search`` and ``replay_flush`` prove the steps from A0 to A3 one unit at a time, and ``lq_candidates`` proves of ``chl_lq`` the rules that ``replay_flush`` takes for its candidates. The chain is still not one proof. The LQ head of the candidate harness is its own record, which follows the rules under which ``alloc_queues`` proves the head of ``chl_alloc``, and the two are joined by that argument only. The rule that a held ``fr_rob`` stays within 256 positions of ``rob_head`` is a rule of the ROB and is assumed. The proofs of the chain run at ``LQ_ENTRIES`` = 8 and ``SQ_ENTRIES`` = 4, so the full size, whose LQ of 96 entries wraps at a size that is not a power of two, is covered by the checkers in simulation only (``a_flush_a3`` and the ``a_cand_`` assertions of the LQ checker)
    * - the choice of the youngest of two store buffer entries that could take a merge
      - not reached by ``sb_order_coal1``. At its 9 entries a commit is taken with at most five entries in the buffer, so only the fifth can take a merge. The proof rests the choice on the open bits, which it asserts for every entry, and the scoreboard models the choice in simulation at 16 entries. At 16 entries an earlier form of the harness was not decided within 10 minutes, and the present form has not been run at that size
+   * - predictor entries in directed tests
+     - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. Every line of the list passes in the simulator with the present random streams, and only ``flush_cancel_candidate`` gives its ops PCs of their own
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
 
@@ -47,10 +49,6 @@ Checks not run yet
 
    * - Check
      - State
-   * - line and branch coverage and the cover points (``make coverage``)
-     - written and not yet run over the whole list, so it is not part of CI. The Verilator builds with line and user coverage did not finish compiling on a shared machine, and the script has only been run on small coverage files made by hand, on which it merges, parses and fails as it should. No coverage figure and no cover point hit has been measured. The cover checker is bound in every test of ``make test`` in both simulators, so its points compile and run, but their hits are counted only by the coverage build. ``make test`` writes no coverage files, and ``make coverage`` runs the list again with them
-   * - ``make formal``
-     - not in CI yet. It passes, with every task proved or covered, but the one timed run on the shared machine took longer than the budget of about six minutes, because of ``sb_order_coal1`` alone (see the test plan for the times). It has not been timed on an idle machine
    * - layout, equivalence of the routed netlist and the gate-level run (``make pnr``)
      - run outside CI, on the layout build only (reduced queues, full predictor table). The full design, about 398,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks. It passes on the synthesized netlist of the current RTL
    * - equivalence of the routed netlist
