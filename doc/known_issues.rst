@@ -14,7 +14,7 @@ Failing tests are marked ``known`` in ``dv/tests/tests.txt``, run in ``make test
    * - Test
      - Reason
    * - ``split_fill_s3`` (every line)
-     - the replay of a line-crossing load whose first half missed with tag T is counted in REPLAY_BANK instead of REPLAY_MISS when the fill of T comes in the S3 cycle of either half (N+3 or N+4). Both requests were accepted and the first was answered with a miss, so no bank conflict took place. The counts are right when the fill comes in N+5. In every round the load reissues with S1 in N+7 and is written back in N+11 with the reference model's data on both pipes, so only the counter check fails. While the test fails, its Verilator runs stop at the failure before writing a coverage file, so ``make coverage`` does not count the wake-up of the load by a fill in the S3 cycle of its second half
+     - the replay of a line-crossing load whose first half missed with tag T is counted in REPLAY_BANK instead of REPLAY_MISS when the fill of T comes in the S3 cycle of either half (N+3 or N+4). Both requests were accepted and the first was answered with a miss, so no bank conflict took place. The counts are right when the fill comes in N+5. In every round the load reissues with S1 in N+7 and is written back in N+11 with the reference model's data on both pipes and in both simulators, so only the counter check fails. While the test fails, its Verilator runs stop at the failure before writing a coverage file, so ``make coverage`` does not count the wake-up of the load by a fill in the S3 cycle of its second half
 
 Weaknesses of the tests
 -----------------------
