@@ -623,6 +623,8 @@ module chl_ldpipe (
   wire lp_s3_hit = lp_s3_response & (l1_rsp_status == L1_HIT);
   wire lp_s3_error = lp_s3_response & (l1_rsp_status == L1_ERROR);
   wire lp_s3_pass_done = lp_s3_exc | lp_s3_forward | lp_s3_hit | lp_s3_error;
+  wire lp_s3_pass_miss = lp_s3_response & ~lp_s3_pass_done &
+      ((l1_rsp_status == L1_MISS) | (l1_rsp_status == L1_MISS_NO_MSHR));
 
   reg [WAIT_W-1:0] lp_s3_pass_wait;
   reg [WAIT_ARG_W-1:0] lp_s3_pass_arg;
@@ -669,6 +671,7 @@ module chl_ldpipe (
   reg lp_first_done;
   reg lp_first_exc;
   reg lp_first_forward;
+  reg lp_first_miss;
   reg [WAIT_W-1:0] lp_first_wait;
   reg [WAIT_ARG_W-1:0] lp_first_arg;
   reg [DATA_W-1:0] lp_first_data;
@@ -679,12 +682,14 @@ module chl_ldpipe (
       lp_first_done <= 1'b0;
       lp_first_exc <= 1'b0;
       lp_first_forward <= 1'b0;
+      lp_first_miss <= 1'b0;
       lp_first_wait <= WAIT_NONE;
       lp_first_arg <= {WAIT_ARG_W{1'b0}};
     end else begin
       lp_first_done <= lp_s3_pass_done;
       lp_first_exc <= lp_s3_exc | lp_s3_error;
       lp_first_forward <= lp_s3_forward;
+      lp_first_miss <= lp_s3_pass_miss;
       lp_first_wait <= lp_s3_pass_wait;
       lp_first_arg <= lp_s3_pass_arg;
     end
@@ -737,8 +742,11 @@ module chl_ldpipe (
 
   // s3 to the lq and the counters
   assign lp_ev_forward = lp_s3_live & lp_s3_done & lp_s3_load_forward;
-  assign lp_ev_replay = lp_s3_live & ~lp_s3_done;
-  assign lp_ev_wait = lp_s3_wait;
+  assign lp_ev_replay  = lp_s3_live & ~lp_s3_done;
+
+  // a miss whose fill came from s1 on replays ready at once and still counts as a miss
+  wire lp_s3_miss_cause = lp_first_waits ? lp_first_miss : lp_s3_pass_miss;
+  assign lp_ev_wait = (lp_s3_miss_cause && (lp_s3_wait == WAIT_NONE)) ? WAIT_FILL : lp_s3_wait;
   assign lp_s3_wait_known = lp_s3_valid & ((lp_s3_early_wait != WAIT_NONE) | lp_first_waits);
 
   // s4 writeback

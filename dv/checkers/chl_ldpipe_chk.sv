@@ -659,9 +659,11 @@ module chl_ldpipe_chk (
                    lp_s3_valid && !s3_kill |-> s3_complete != lp_ev_replay)
   else $error("ldpipe: S3 load has no outcome or more than one");
 
+  // a replay that is ready at once is counted as a miss when its fill has already come
   a_replay_wait_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lp_ev_replay |-> lp_ev_wait == lp_s3_wait)
+                   lp_ev_replay |-> lp_ev_wait == lp_s3_wait ||
+                   lp_s3_wait == WAIT_NONE && lp_ev_wait == WAIT_FILL)
   else $error("ldpipe: replay event with a wrong wait kind");
 
   a_pred_wait_source :
