@@ -815,7 +815,7 @@ Register map
      - REPLAY_MISS
      - read/write
      - 0
-     - replays waiting for a fill
+     - replays after an L1D miss, with or without a free MSHR, including a miss whose fill came before the replay
    * - 0x24
      - REPLAY_BANK
      - read/write

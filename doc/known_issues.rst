@@ -6,15 +6,7 @@ Each line is a failing test, a weakness of the tests, a check that is not run ye
 Failing tests
 -------------
 
-Failing tests are marked ``known`` in ``dv/tests/tests.txt``, run in ``make test`` without failing it, and are listed here with their reason.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``split_fill_s3`` (every line)
-     - the replay of a line-crossing load whose first half missed with tag T is counted in REPLAY_BANK instead of REPLAY_MISS when the fill of T comes in the S3 cycle of either half (N+3 or N+4). Both requests were accepted and the first was answered with a miss, so no bank conflict took place. The counts are right when the fill comes in N+5. In every round the load reissues with S1 in N+7 and is written back in N+11 with the reference model's data on both pipes and in both simulators, so only the counter check fails. While the test fails, its Verilator runs stop at the failure before writing a coverage file, so ``make coverage`` does not count the wake-up of the load by a fill in the S3 cycle of its second half
+No test of ``dv/tests/tests.txt`` is marked ``known``. Failing tests are marked so there, run in ``make test`` without failing it, and are listed here with their reason.
 
 Weaknesses of the tests
 -----------------------
@@ -25,7 +17,7 @@ Weaknesses of the tests
    * - Weakness
      - State
    * - the replay counters of a one-line load whose fill comes in its S1, S2 or S3 cycle
-     - ``review_wake_fill_s1`` to ``_s3`` check no counters. With counter reads added by hand to those tests and run once in the simulator, each such load raised REPLAY_BANK and not REPLAY_MISS, as in ``split_fill_s3``
+     - ``review_wake_fill_s1`` to ``_s3`` check no counters. ``split_fill_s3`` checks that a miss whose fill has already come counts in REPLAY_MISS for line-crossing loads only. Before that rule was corrected in the load pipe, reads added by hand to the three tests showed the same wrong count for one-line loads, and the corrected rule has not been checked for them by a committed test
    * - the drop rule of the predictor's write buffer
      - ``mdp_write_buffer`` makes store-load requests in planned cycles, each replacing the one before, and checks at the ports which trainings are kept. No directed test makes trainings in consecutive cycles whose load or store already had a set, or a request that follows a flush which cancelled the one before, so those reach the buffer only in the random predictor tests
    * - the coalescing barrier of an LR, SC or AMO
