@@ -262,13 +262,16 @@ for my $rule (@excluded) {
 
 sub percent { my ($hit, $all) = @_; return $all ? 100.0 * $hit / $all : 0.0; }
 
+# a unit without points of a kind shows a dash, not a figure
+sub cell {
+  my ($hit, $all) = @_;
+  return sprintf "%6d/%-6d %6s ", $hit, $all, $all ? sprintf("%.1f%%", percent($hit, $all)) : "-";
+}
+
 sub row {
   my ($name, $figure) = @_;
-  return sprintf "%-20s %6d/%-6d %6.1f%%  %6d/%-6d %6.1f%%  %4d %4d\n", $name,
-    $figure->{lines_hit}, $figure->{lines}, percent($figure->{lines_hit}, $figure->{lines}),
-    $figure->{branches_hit}, $figure->{branches},
-    percent($figure->{branches_hit}, $figure->{branches}),
-    $figure->{lines_excl}, $figure->{branches_excl};
+  return sprintf "%-20s %s %s %4d %4d\n", $name, cell($figure->{lines_hit}, $figure->{lines}),
+    cell($figure->{branches_hit}, $figure->{branches}), $figure->{lines_excl}, $figure->{branches_excl};
 }
 
 my $report = sprintf "%-20s %21s  %21s  %9s\n", "unit", "lines", "branches", "excluded";
