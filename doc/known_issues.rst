@@ -25,7 +25,7 @@ Weaknesses of the tests
    * - the A0 to A1 step of the flush request chain
      - the register from a store address transfer into A1 of the store address pipe is not part of any proof. The proofs cover A1 to A3, and the chain from the transfer is asserted in simulation (``a_flush_a3``)
    * - predictor entries in directed tests
-     - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. With the present random streams every line of the list passes in the simulator, and every line of the full and reduced builds passes in Verilator. Only ``flush_cancel_candidate`` gives its ops PCs of their own
+     - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. With the present random streams every line of the list passes in the simulator, and every line of the full, reduced and mdp0 builds passes in Verilator. The coal0 and mdp0,coal0 lines have not been run in Verilator with them. Only ``flush_cancel_candidate`` gives its ops PCs of their own
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
 
