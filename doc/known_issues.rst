@@ -29,7 +29,7 @@ Weaknesses of the tests
    * - the choice of the youngest of two store buffer entries that could take a merge
      - not reached by ``sb_order_coal1``. At its 9 entries a commit is taken with at most five entries in the buffer, so only the fifth can take a merge. The proof rests the choice on the open bits, which it asserts for every entry, and the scoreboard models the choice in simulation at 16 entries. At 16 entries an earlier form of the harness was not decided within 10 minutes, and the present form has not been run at that size
    * - predictor entries in directed tests
-     - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. With the present random streams every line of the list passes in the simulator, and every line of the full, reduced and mdp0 builds passes in Verilator. The coal0 and mdp0,coal0 lines have not been run in Verilator with them. Only ``flush_cancel_candidate`` gives its ops PCs of their own
+     - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. With the present random streams every line of the list passes in both simulators (``make test``). Only ``flush_cancel_candidate`` gives its ops PCs of their own
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
 
