@@ -56,10 +56,8 @@ Targets
 
    * - Target
      - State
-   * - CI (``.ci/run``) within half an hour on eight cores
-     - missed. A run on a clean clone took 61 minutes on this machine while a layout and two proofs ran beside it for part of the time: lint 82 s, test 1,319 s, elab under 1 s and mutants 2,227 s. The simulator now compiles each build once, but the five Verilator builds of the testbench each hold a source file that takes about ten minutes to compile, and every mutant is a Verilator build of its own. A machine with two cores has not been timed
-   * - line and branch coverage of ``rtl/``, 90% each
-     - not measured. ``make coverage`` fails until a run of the list has left a coverage file for every test line
+   * - CI (``.ci/run``) well inside 120 minutes on two cores
+     - not measured. The run on eight cores that met the half hour (24 minutes 53 seconds, see the README) used 133 minutes of processor time, so two cores need at least 67 minutes. Most of it is ``make test``: the simulator's runs of the list and the nine Verilator builds, of which each full-size testbench build takes about 14 minutes of processor time
    * - layout without router violations
      - missed. The best layout, of the RTL before the reduced SQ head port and the predictor read in S0, with the macros placed by the flow's own placer, routes every net and leaves 6 violations on M4 at one pin of a predictor macro. The current RTL has been laid out twice and leaves more. With the macros in one column at the right edge of the core and their pins on the M4 and M5 tracks (``syn/pnr/macros.tcl``, the committed setting), the router stops with 1,311 violations after five rounds and unrouted nets. With the flow's own macro placement it ends with 349 violations after four rounds, and the final report refuses the parasitics because of 47 shorts. In every case the violations lie at the pins of the register-file macros, so the pin access of the macros, not congestion of the cells, is what the next attempt must solve
    * - 400 MHz at the ASAP7 slow corner, layout build

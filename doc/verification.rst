@@ -476,7 +476,7 @@ Formal proofs
      - smtbmc, Bitwuzla
      - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` covered at 9 entries and depth 10 (every cover reached by step 6)
 
-One run of ``make formal JOBS=8`` passed in 466 s on the shared machine, whose load average was 24 when the run started and 42 when it ended, so every task shared its core with other jobs. In that run ``alloc_queues`` took 89 s, ``alloc_queues_cover`` 63 s, ``sb_order_coal0`` 113 s, ``sb_order_coal1`` 424 s and ``sb_order_cover`` 63 s. ``sb_order_coal1`` spends nearly all of its time in the single induction step. It is above the aim of three minutes for a task, and it keeps the whole run above the budget of six minutes. No run on an idle machine has been timed. The runner starts the tasks that took longest in the previous run first, so a run in a fresh build folder starts them in alphabetical order.
+In the run of ``.ci/run`` on a clean clone on eight cores, ``make formal`` passed in 313 s, which is the time of ``sb_order_coal1`` (312 s) because it starts first. The other tasks took 70 s (``sb_order_coal0``), 36 s (``lq_m15_equiv``), 35 s (``lq_candidates`` and ``sb_order_cover``), 28 s (``lq_m15_equiv_cover``), 23 s (``alloc_queues``) and 13 s or less each. ``sb_order_coal1`` spends nearly all of its time in the single induction step and is above the aim of three minutes for a task. The runner starts the tasks of ``dv/formal/first.txt`` first, and then the others by their time in the previous run in the same build folder.
 
 ``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. ``sb_order_coal0`` runs ``chl_sb`` with ``SB_ENTRIES`` = 8 and ``SB_COALESCE`` = 0. A commit needs four free entries and a merge four older entries, so a merge needs at least nine entries. ``sb_order_coal1`` and ``sb_order_cover`` therefore run with ``SB_ENTRIES`` = 9 and ``SB_COALESCE`` = 1, where the buffer also wraps at a size that is not a power of two. At the reduced size of 4 nothing can merge, and a cover run at 8 entries reached no merge. A commit is taken with at most five entries in the buffer at 9 entries, so only the fifth entry can take a merge, and the proof never meets two entries that both have four older ones. Which of two such entries takes the merge rests on the open bits, which are asserted against the expected entries for every entry.
 
@@ -859,12 +859,67 @@ Exclusions
 
 Every exclusion stands in ``dv/coverage/exclusions.txt`` with the text of its line and the reason the point cannot be reached, and the script applies them. The RTL holds no coverage pragmas. Reachable logic is never excluded: a line or branch that is left uncovered is reached by a new test or removed from the RTL, and only logic that no input sequence reaches is excluded.
 
-The list holds no exclusion yet, because no measurement has named an uncovered point.
+The list holds no exclusion, because the list of tests reaches every line and branch point of the shipped builds.
 
 Figures
 ~~~~~~~
 
-The figures of ``make coverage``, for each unit and for ``rtl/`` as a whole, are not measured yet (:doc:`known_issues`).
+The figures below were measured by ``make coverage`` over the Verilator runs of the top-level list in every shipped build, in a run of ``.ci/run`` on a clean clone. A line is one of Verilator's line points, which mark the statements of procedural code, so the counts are smaller than the numbers of source lines.
+
+.. list-table:: Line and branch coverage of ``rtl/``
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``chl_alloc.v``
+     - 101 of 101
+     - 34 of 34
+   * - ``chl_atomic.v``
+     - 47 of 47
+     - 29 of 29
+   * - ``chl_ldpipe.v``
+     - 252 of 252
+     - 85 of 85
+   * - ``chl_lq.v``
+     - 164 of 164
+     - 87 of 87
+   * - ``chl_mdp.v``
+     - 156 of 156
+     - 77 of 77
+   * - ``chl_pick_oldest.v``
+     - 5 of 5
+     - none
+   * - ``chl_ram_1r1w.v``
+     - 14 of 14
+     - 8 of 8
+   * - ``chl_regs.v``
+     - 34 of 34
+     - 20 of 20
+   * - ``chl_replay.v``
+     - 60 of 60
+     - 19 of 19
+   * - ``chl_sb.v``
+     - 124 of 124
+     - 28 of 28
+   * - ``chl_sq.v``
+     - 128 of 128
+     - 43 of 43
+   * - ``chl_sq_search.v``
+     - 28 of 28
+     - 2 of 2
+   * - ``include/chl_age.vh``
+     - 3 of 3
+     - 2 of 2
+   * - ``chl_lsq.v``
+     - no points (wires and instances only)
+     - no points
+   * - ``rtl/`` as a whole
+     - 1,116 of 1,116 (100%)
+     - 434 of 434 (100%)
+
+Every one of the 63 cover points was hit. The fewest hits were those of ``c_data_wakes_three`` (3, in 3 runs), ``c_sc_remote_write`` (6, in 1 run), ``c_late_candidate_raised`` (6, in 4 runs), ``atomic_error_answer`` (8, in 4 runs) and ``flush_with_atomic_held`` (10, in 4 runs). The target writes the hits of every point and the runs that reached it to ``build/coverage/cover_points.txt``.
+
 Readings of the specification
 -----------------------------
 

@@ -65,7 +65,7 @@ Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and th
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone with an empty HOME took 24 minutes 53 seconds on eight cores, with 133 minutes of processor time: lint 59 s, test 1,070 s, elab 1 s, coverage 10 s, formal 313 s and mutants 35 s.
 
 | Target | What it runs |
 |---|---|
@@ -99,7 +99,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,125 and 1,095 in the two simulators (a replaced request counts for both loads) | `make test`, `mdp_loop` |
-| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | not measured (no complete run of the coverage build yet) | `make coverage` |
+| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,116 of 1,116 line points) and 100% of branches (434 of 434), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
 | clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +392 ps and hold slack +55 ps, in a layout of earlier RTL that has 6 router violations left (see the known issues) | `make pnr` |
 | clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,216 ps and hold slack +20 ps, in the same layout | `make pnr` |
 | router violations and unrouted nets, layout build | 0 and 0 | 6 and 0 (of 89,142 nets) in the layout of earlier RTL; 349 and 1,311 violations in the two layouts of the current RTL, which do not finish (see the known issues) | `make pnr` |
@@ -109,7 +109,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 
 ## Release
 
-The block is not released as 1.0. A release needs lint, test, elab, coverage, formal, mutants and `make pnr` to pass with no data corruption or hang among the known issues. What is missing is listed in [the known issues](doc/known_issues.rst): line and branch coverage has not been measured, neither coverage nor the formal target is part of CI, the layout build still has router violations and no layout of the current RTL, the routed netlist has not been checked for equivalence, and the full-size synthesis misses the clock in static timing before repair.
+The block is not released as 1.0. A release needs lint, test, elab, coverage, formal, mutants and `make pnr` to pass with no data corruption or hang among the known issues. What is missing is listed in [the known issues](doc/known_issues.rst): the layout build still has router violations and no layout of the current RTL, the routed netlist has not been checked for equivalence, and the full-size synthesis misses the clock in static timing before repair.
 
 ## Tools
 
