@@ -941,7 +941,7 @@
     return text;
   endfunction
 
-  // the drop rule of the training write buffer, with the example of the specification and bursts
+  // the drop rule of the training write buffer: requests in T, T+1, T+2, T+4 and T+5, then bursts
   task automatic t_mdp_write_buffer();
     int rounds = MDP_ENTRIES / 16 < 8 ? MDP_ENTRIES / 16 : 8;
     // dp_ready needs two free SQ entries also for a group without stores, so the reduced SQ takes six pairs
