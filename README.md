@@ -104,7 +104,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,216 ps and hold slack +20 ps, in the same layout | `make pnr` |
 | router violations and unrouted nets, layout build | 0 and 0 | 6 and 0 (of 89,142 nets) in the layout of earlier RTL; 349 and 1,311 violations in the two layouts of the current RTL, which do not finish (see the known issues) | `make pnr` |
 | cells and area, layout build | | 90,790 cells and 4 macros, 12,683 um2 in a core of 21,621 um2, 19 minutes of layout on 4 threads | `make pnr` |
-| valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (296 cycles), which passes | `make pnr`, `smoke` |
+| valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (325 cycles), which passes | `make pnr`, `smoke` |
 | clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing by 154 ps before repair (1,023 endpoints, all but one on the commit path from `cm_valid` into the store buffer entries, whose logic did not change since a run that met with 43 ps), met with 10 ps to spare in the synthesis estimate of the layout, not measured after layout | `make synth` |
 
 ## Release
