@@ -56,8 +56,6 @@ Targets
 
    * - Target
      - State
-   * - CI (``.ci/run``) well inside 120 minutes on two cores
-     - not measured. The run on eight cores that met the half hour (24 minutes 53 seconds, see the README) used 133 minutes of processor time, so two cores need at least 67 minutes. Most of it is ``make test``: the simulator's runs of the list and the nine Verilator builds, of which each full-size testbench build takes about 14 minutes of processor time
    * - layout without router violations
      - missed. The best layout, of the RTL before the reduced SQ head port and the predictor read in S0, with the macros placed by the flow's own placer, routes every net and leaves 6 violations on M4 at one pin of a predictor macro. The current RTL has been laid out twice and leaves more. With the macros in one column at the right edge of the core and their pins on the M4 and M5 tracks (``syn/pnr/macros.tcl``, the committed setting), the router stops with 1,311 violations after five rounds and unrouted nets. With the flow's own macro placement it ends with 349 violations after four rounds, and the final report refuses the parasitics because of 47 shorts. In every case the violations lie at the pins of the register-file macros, so the pin access of the macros, not congestion of the cells, is what the next attempt must solve
    * - 400 MHz at the ASAP7 slow corner, layout build

@@ -65,7 +65,7 @@ Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and th
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone with an empty HOME took 24 minutes 53 seconds on eight cores, with 133 minutes of processor time: lint 59 s, test 1,070 s, elab 1 s, coverage 10 s, formal 313 s and mutants 35 s.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone with an empty HOME took 24 minutes 53 seconds on eight cores, with 133 minutes of processor time: lint 59 s, test 1,070 s, elab 1 s, coverage 10 s, formal 313 s and mutants 35 s. The same run held to two cores of the machine (`taskset -c 0,1`, so `nproc` gives 2) took 59 minutes 45 seconds: lint 54 s, test 3,026 s, elab 2 s, coverage 12 s, formal 343 s and mutants 143 s.
 
 | Target | What it runs |
 |---|---|
