@@ -11,6 +11,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 
+# the rows stop 10 um short of the pin edge, which leaves M5 tracks for the 212 pin escapes of each
+# macro before the wires meet the cells
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 2
+
 # slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -24,5 +29,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
 # hooks
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))pin_access.tcl
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_figures.tcl
+
+# router
+export DETAILED_ROUTE_END_ITERATION = 64
