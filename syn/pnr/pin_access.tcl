@@ -37,23 +37,24 @@ foreach inst [$block getInsts] {
     continue
   }
 
-  # pin column
+  # pin column over the whole height, clock pins included
+  set bounds [$inst getBBox]
+  set y0 [$bounds yMin]
+  set y1 [$bounds yMax]
   set x0 {}
   foreach iterm [$inst getITerms] {
-    if {[$iterm getSigType] ne "SIGNAL"} {
+    if {[$iterm getSigType] in {POWER GROUND}} {
       continue
     }
     set box [$iterm getBBox]
     if {$x0 eq ""} {
-      lassign [list [$box xMin] [$box yMin] [$box xMax] [$box yMax]] x0 y0 x1 y1
+      set x0 [$box xMin]
+      set x1 [$box xMax]
     } else {
       set x0 [expr {min($x0, [$box xMin])}]
-      set y0 [expr {min($y0, [$box yMin])}]
       set x1 [expr {max($x1, [$box xMax])}]
-      set y1 [expr {max($y1, [$box yMax])}]
     }
   }
-  set bounds [$inst getBBox]
   if {$x0 == [$bounds xMin]} {
     set x1 [expr {$x0 + $depth}]
   } elseif {$x1 == [$bounds xMax]} {
