@@ -14,8 +14,9 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
 
-# each pin must lie on an M4 track and under an M5 track, or the router reaches it only from the side,
-# where it runs into the macro's own supply wires; all pins share the column and the track pitch
+# M4 wires must stay on their tracks and the pins are entered on M4 from the side, so every pin must
+# lie on an M4 track. The pins share one column and a multiple of the track pitch, so the first pin
+# decides. The column is kept on the M5 grid as well.
 proc first_signal_pin {master} {
   foreach mterm [$master getMTerms] {
     if {[$mterm getSigType] eq "SIGNAL"} {
