@@ -3,7 +3,7 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_SDC = syn/$(TOP).sdc
 SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
 SYNTH_PARAMS =
-SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback commit mdp
+SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback commit mdp sq_in sq_out
 SYNTH_MACROS = $(RAM_MACROS)
 SYNTH_STAGES =
 

@@ -80,3 +80,7 @@ report_checks -to [get_cells {u_sb.head* u_sb.sb_addr* u_sb.sb_data* u_sb.sb_mas
 report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
   > $out_dir/path_rollback.txt
 report_checks -from [get_cells *u_mdp.*] > $out_dir/path_mdp.txt
+report_checks -to [get_cells u_sq.*] > $out_dir/path_sq_in.txt
+report_checks -from [get_cells u_sq.*] > $out_dir/path_sq_out.txt
+report_checks -to [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_in.txt
+report_checks -from [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_out.txt
