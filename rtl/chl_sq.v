@@ -386,6 +386,30 @@ module chl_sq (
     end
   end
 
+  // head entry
+  wire [SQ_IDX_W-1:0] head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
+  wire [SQ_ENTRIES-1:0] head0_oh = ENTRY_ZERO << head0_idx;
+  wire [SQ_ENTRIES-1:0] head1_oh = {head0_oh[SQ_ENTRIES-2:0], head0_oh[SQ_ENTRIES-1]};
+
+  // head mask
+  // The completion pick takes the entries at or above the head from a register written with the
+  // head of the next cycle, which keeps the head decode off the pick. The head moves by the
+  // commits at the head and the entry after it.
+  wire head0_commit = |(alloc_sq_commit & head0_oh);
+  wire head1_commit = |(alloc_sq_commit & head1_oh);
+  wire [SQ_IDX_W-1:0] head_next_idx;
+  reg [SQ_ENTRIES-1:0] sq_from_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_from_head <= {SQ_ENTRIES{1'b1}};
+    end else begin
+      for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+        sq_from_head[entry] <= (head_next_idx <= entry[SQ_IDX_W-1:0]);
+      end
+    end
+  end
+
   // completion pick
   wire cpl_first_valid;
   wire [SQ_ENTRIES-1:0] cpl_first_oh;
@@ -404,22 +428,61 @@ module chl_sq (
   wire [SQ_ENTRIES-1:0] sq_cpl_req = sq_valid & ~sq_reported & sq_addr_settled &
       ((sq_store & sq_data_ready) | sq_exc);
 
-  chl_pick_oldest #(
-      .N    (SQ_ENTRIES),
-      .IDX_W(SQ_IDX_W)
-  ) u_cpl_pick (
-      .req         (sq_cpl_req),
-      .head        (alloc_sq_head[SQ_IDX_W-1:0]),
-      .first_valid (cpl_first_valid),
-      .first_oh    (cpl_first_oh),
-      .first_idx   (cpl_first_idx),
-      .second_valid(cpl_second_valid),
-      .second_oh   (cpl_second_oh),
-      .second_idx  (cpl_second_idx)
-  );
+  // the entries below the head are moved up by SQ_ENTRIES, so the circular search from the head
+  // becomes a linear search from bit 0
+  localparam PICK_W = 2 * SQ_ENTRIES;
+  localparam PICK_LEVELS = $clog2(PICK_W);
 
-  // head entry
-  wire [SQ_IDX_W-1:0] head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
+  wire [PICK_W-1:0] cpl_unrolled = {sq_cpl_req & ~sq_from_head, sq_cpl_req & sq_from_head};
+
+  // at least one (seen_one) or two (seen_two) requests below each bit
+  wire [(PICK_LEVELS+1)*PICK_W-1:0] cpl_seen_one;
+  wire [(PICK_LEVELS+1)*PICK_W-1:0] cpl_seen_two;
+
+  assign cpl_seen_one[PICK_W-1:0] = cpl_unrolled << 1;
+  assign cpl_seen_two[PICK_W-1:0] = {PICK_W{1'b0}};
+
+  genvar level;
+  generate
+    for (level = 0; level < PICK_LEVELS; level = level + 1) begin : g_cpl_level
+      wire [PICK_W-1:0] one_here = cpl_seen_one[level*PICK_W+:PICK_W];
+      wire [PICK_W-1:0] two_here = cpl_seen_two[level*PICK_W+:PICK_W];
+      wire [PICK_W-1:0] one_lower = one_here << (1 << level);
+      wire [PICK_W-1:0] two_lower = two_here << (1 << level);
+
+      assign cpl_seen_one[(level+1)*PICK_W+:PICK_W] = one_here | one_lower;
+      assign cpl_seen_two[(level+1)*PICK_W+:PICK_W] = two_here | two_lower | (one_here & one_lower);
+    end
+  endgenerate
+
+  wire [PICK_W-1:0] cpl_one_below = cpl_seen_one[PICK_LEVELS*PICK_W+:PICK_W];
+  wire [PICK_W-1:0] cpl_two_below = cpl_seen_two[PICK_LEVELS*PICK_W+:PICK_W];
+  wire [PICK_W-1:0] cpl_first_unrolled = cpl_unrolled & ~cpl_one_below;
+  wire [PICK_W-1:0] cpl_second_unrolled = cpl_unrolled & cpl_one_below & ~cpl_two_below;
+
+  // fold back to entries
+  assign cpl_first_oh = cpl_first_unrolled[SQ_ENTRIES-1:0] | cpl_first_unrolled[PICK_W-1:SQ_ENTRIES];
+  assign cpl_second_oh = cpl_second_unrolled[SQ_ENTRIES-1:0] |
+      cpl_second_unrolled[PICK_W-1:SQ_ENTRIES];
+  assign cpl_first_valid = |sq_cpl_req;
+  assign cpl_second_valid = |cpl_second_oh;
+
+  // one-hot to index
+  reg [SQ_IDX_W-1:0] cpl_first_code;
+  reg [SQ_IDX_W-1:0] cpl_second_code;
+
+  always @(*) begin
+    cpl_first_code  = {SQ_IDX_W{1'b0}};
+    cpl_second_code = {SQ_IDX_W{1'b0}};
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      if (cpl_first_oh[entry]) cpl_first_code = cpl_first_code | entry[SQ_IDX_W-1:0];
+      if (cpl_second_oh[entry]) cpl_second_code = cpl_second_code | entry[SQ_IDX_W-1:0];
+    end
+  end
+
+  assign cpl_first_idx  = cpl_first_code;
+  assign cpl_second_idx = cpl_second_code;
+
 
   // atomics and fences at the head
   wire [KIND_W-1:0] head0_kind = sq_op[head0_idx*OP_W+OP_KIND_LSB+:KIND_W];
@@ -430,7 +493,6 @@ module chl_sq (
 
   // the head op is older than every store, so an atomic result takes cpl0 and the second store
   // waits
-  wire [SQ_ENTRIES-1:0] head0_oh = ENTRY_ZERO << head0_idx;
   wire at_cpl_killed = |(head0_oh & sq_kill);
   wire [SQ_ENTRIES-1:0] at_cpl_oh = {SQ_ENTRIES{at_cpl_valid}} & head0_oh;
   wire [SQ_ENTRIES-1:0] cpl_second_report = at_cpl_valid ? {SQ_ENTRIES{1'b0}} : cpl_second_oh;
@@ -585,6 +647,9 @@ module chl_sq (
       assign window_idx[window*SQ_IDX_W+:SQ_IDX_W] = idx;
     end
   endgenerate
+
+  assign head_next_idx = (head0_commit & head1_commit) ? window_idx[2*SQ_IDX_W+:SQ_IDX_W] :
+      ((head0_commit | head1_commit) ? window_idx[SQ_IDX_W+:SQ_IDX_W] : head0_idx);
 
   reg [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
   reg [SQ_WINDOW*LINE_W-1:0] sq_window_line;

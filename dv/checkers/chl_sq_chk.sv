@@ -87,6 +87,7 @@ module chl_sq_chk (
     cpl1_cause,
     cpl1_data,
     sq_valid,
+    sq_from_head,
     sq_at_ready,
     at_cpl_valid,
     at_cpl_exc,
@@ -219,6 +220,7 @@ module chl_sq_chk (
 
   // entry valid bits of the queue
   input [SQ_ENTRIES-1:0] sq_valid;
+  input [SQ_ENTRIES-1:0] sq_from_head;
 
   // atomics and fences at the head
   input sq_at_ready;
@@ -291,6 +293,7 @@ module chl_sq_chk (
   logic [LINE_OFF_W-1:0] sa_expected_end;
   logic [LINE_W-1:0] sa_expected_line2;
   logic [SQ_IDX_W-1:0] head0_idx;
+  logic [SQ_ENTRIES-1:0] from_head_expected;
 
   // ops that complete only after executing at the head, and the result handed over for them
   logic [SQ_ENTRIES-1:0] shadow_executes;
@@ -353,6 +356,7 @@ module chl_sq_chk (
     if (&sa_addr[PAGE_OFF_W-1:LINE_OFF_W]) sa_expected_line2 = {sa_ppn2, PAGE_LINE_W'(0)};
     else sa_expected_line2 = sa_addr[PA_W-1:LINE_OFF_W] + 1'b1;
     head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
+    for (int e = 0; e < SQ_ENTRIES; e++) from_head_expected[e] = e >= int'(head0_idx);
   end
 
   // completions of this cycle
@@ -666,6 +670,12 @@ module chl_sq_chk (
   killed_invalid :
   assert property (@(posedge clk) disable iff (!rst_n) (sq_valid & killed_last) == '0)
   else $error("killed sq entries %h still valid", sq_valid & killed_last);
+
+  // the completion pick orders the entries from this mask
+  from_head_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) sq_from_head == from_head_expected)
+  else $error("sq head mask %h, expected %h for head %0d", sq_from_head, from_head_expected,
+              head0_idx);
 
   // head read ports
   head0_entry :
@@ -1006,6 +1016,7 @@ bind chl_sq chl_sq_chk #(
     .cpl1_cause(cpl1_cause),
     .cpl1_data(cpl1_data),
     .sq_valid(sq_valid),
+    .sq_from_head(sq_from_head),
     .sq_at_ready(sq_at_ready),
     .at_cpl_valid(at_cpl_valid),
     .at_cpl_exc(at_cpl_exc),
