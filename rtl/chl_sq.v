@@ -333,14 +333,32 @@ module chl_sq (
   // store address
   wire [KIND_W-1:0] sa_kind = sq_op[sa_idx*OP_W+OP_KIND_LSB+:KIND_W];
   wire [SIZE_W-1:0] sa_size = sq_op[sa_idx*OP_W+OP_SIZE_LSB+:SIZE_W];
-  wire [LINE_OFF_W:0] sa_span = (OFFSET_ONE << sa_size) - OFFSET_ONE;
-  wire [LINE_OFF_W:0] sa_last = {1'b0, sa_addr[LINE_OFF_W-1:0]} + sa_span;
+
+  // The last byte and the alignment are formed for every size from the address alone, and the size
+  // read from the entry only selects among them, which keeps the entry read off the adder.
+  localparam SIZE_COUNT = 1 << SIZE_W;
+
+  wire [SIZE_COUNT*(LINE_OFF_W+1)-1:0] sa_last_by_size;
+  wire [SIZE_COUNT-1:0] sa_unaligned_by_size;
+
+  genvar size;
+  generate
+    for (size = 0; size < SIZE_COUNT; size = size + 1) begin : g_sa_size
+      localparam [LINE_OFF_W:0] SPAN = (OFFSET_ONE << size) - OFFSET_ONE;
+
+      assign sa_last_by_size[size*(LINE_OFF_W+1)+:LINE_OFF_W+1] = {1'b0, sa_addr[LINE_OFF_W-1:0]} +
+          SPAN;
+      assign sa_unaligned_by_size[size] = |(sa_addr[LINE_OFF_W-1:0] & SPAN[LINE_OFF_W-1:0]);
+    end
+  endgenerate
+
+  wire [LINE_OFF_W:0] sa_last = sa_last_by_size[sa_size*(LINE_OFF_W+1)+:LINE_OFF_W+1];
   wire sa_cross = sa_last[LINE_OFF_W];
 
   // atomics must be naturally aligned
   wire sa_lr = sa_kind == KIND_LR;
   wire sa_atomic = sa_lr | (sa_kind == KIND_SC) | (sa_kind == KIND_AMO);
-  wire sa_misaligned = sa_atomic & |(sa_addr[LINE_OFF_W-1:0] & sa_span[LINE_OFF_W-1:0]);
+  wire sa_misaligned = sa_atomic & sa_unaligned_by_size[sa_size];
   wire sa_exc = sa_fault | sa_misaligned;
   wire [CAUSE_W-1:0] sa_misaligned_cause = sa_lr ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
   wire [CAUSE_W-1:0] sa_exc_cause = sa_fault ? sa_cause : sa_misaligned_cause;
