@@ -279,10 +279,15 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
    * - predictor
      - every path from a predictor register
      - +755 ps
-   * - register to register
-     - SQ head pointer, completion position register
-     - +72 ps
+   * - SQ completion pick
+     - SQ entry op, second completion register
+     - +357 ps
+   * - into the SQ
+     - ``fl_valid``, SQ entry address-ready bit
+     - +274 ps
 
 The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. The commit path missed nothing in an earlier run of the same store buffer logic, which met the clock with 64 ps to spare, and the tail rollback had 319 ps there.
+
+The SQ completion pick reads the entries at or above the head from a mask register. The mask is written in the cycle before with the head advanced by the commits of that cycle, so the head decode is not on the path into the completion registers. The store address port forms the last byte and the alignment of the access for every size from the address alone, and the size read from the entry only selects among them. ``make synth`` reports the worst paths into and out of the SQ as the ``sq_in`` and ``sq_out`` paths.
 
 The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. Paths that a change of the RTL does not touch can move by up to about 190 ps from one run to the next, so a slack below that is not settled until layout.
