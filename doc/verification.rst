@@ -272,6 +272,12 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
      - three times, reset asserted at a random point of a cycle in the middle of random traffic with misses, flushes and invalidations, and a fourth time with every op committed and the store buffer drained. In the first cycle after reset a group of two loads and two stores, an invalidation and a register read are offered and must be taken. Both load addresses (on ``la0`` and ``la1``), a store address and store data are offered in the second cycle, the first in which the interface allows them, and must be taken then. A new program then runs to its end checks
    * - ``commit_after_data``
      - a store of random size gets its address, then its data in cycle M, and the ROB commits it in M+3, the cycle after its earliest completion. Up to five older stores commit in the cycles just before it, or the last of them with it, so that the store reaches the SQ head only then. Rounds whose older commits would leave fewer than four store buffer entries free are skipped (all but two in the reduced build). The commit must fall in M+3, and a doubleword load sent after the commit and another sent after the drain must return the store's bytes
+   * - ``timing_link_group``
+     - loads dispatched in one group with one or two older stores, or in the group right after them, each covered by one of those stores, whose data is sent 0, 1, 2, 3 or 5 cycles after the load's address (cycle L). Five shapes: a store and a load, two stores and a load of the older one, store, load, store and load on one doubleword (the first load must not take the younger store), two stores with two loads in the next cycle, and two stores with two loads that take them in reverse order. The group's first store takes the last, the first or the second-to-last SQ entry, so the stores and the loads' own SQ positions straddle the index wrap, and an older store of the first load's doubleword holds the entry before it. A load with its data in L or L+1 must forward in L+4. With the data in cycle M after that, the load must be in S1 again by M+4 (data in its S2), by M+3 (data in its S3, whose wait is recorded at the end of M) or by M+2 (data after S3, the bound of ``latency_data_wake``), and write back three cycles after that S1. Every load must return its own store's bytes within 60 cycles, REPLAY_DATA must rise by one for each load with its data after L+1 and REPLAY_ADDR must stay
+   * - ``timing_rollback``
+     - 32 flushes over four fillings of the queues: the LQ one entry short of full with six stores, the SQ one entry short of full with six loads, both one entry short, and five loads with five stores. The heads are placed so that both tails end at most two entries past the index wrap, and the ROB positions of each round cross from 511 to 0 or from 255 to 256 within its last three ops. The flush kills the youngest load, the op before or after it, the youngest store, the op before or after it, the three youngest loads, or every op, while up to two of the oldest ops commit in the flush cycle. In the next cycle the index outputs must show the entries of the oldest killed load and SQ op (the old tails where none is killed), ``dp_ready`` must be high exactly when two entries of each queue are free, counting the SQ ops committed in the flush cycle as held, and the group offered then (the killed ops, or in every other round four new ops at the flushed positions) must be allocated exactly when ``dp_ready`` is high. Every op must then execute and retire against the reference model
+   * - ``timing_completion_lanes``
+     - stores only, each committed as soon as it completes, so the SQ head moves by up to two entries a cycle right behind the completions. Eight bursts of ``SQ_ENTRIES`` / 2 - 1 pairs, each a store whose address comes in cycle C and one whose data comes in C+1, which are due together in C+3, one pair a cycle. The older store of a pair is the one completed by its address in four bursts and by its data in the other four, and two bursts end with a store whose faulting address completes it before its data comes. Then 384 stores (300 in the reduced build) of random size whose addresses and data come on their own draws, 1.5% of them with address faults of random causes. In every cycle ``cpl0`` must show the oldest live store that is due and has not completed, and ``cpl1`` the next one, with its ROB position, exception, cause and data 0, and no other completion may be output (in a flush cycle a killed store may be left out). The run must reach 8 two-completion cycles right after another, 8 beside a commit of two stores, older completions due by address and by data, and two exceptions
 
 ``line_crossing`` replaces ``line_crossing_exception``, which expected line-crossing accesses to complete with an address-misaligned exception. The specification now executes them as two halves, so that expectation no longer holds.
 
@@ -939,6 +945,7 @@ The testbench takes these readings where the specification leaves room.
 - A predicted load whose store address is transferred in cycle A is picked in A+1 or A+2, so it writes back in A+6 or A+7.
 - A store-load request that an older one replaces still counts as a violation of the load it named.
 - A line-crossing load takes the CONSERVATIVE of the S1 of its first half for both halves, because it enters S1 then.
+- A store is due for completion in the later of N+3 and M+2 for its address in cycle N and its data in cycle M, or in N+3 when its address faulted, and the completions due go out in the first cycle they can, two a cycle and oldest first.
 
 Tests that fail, and weaknesses of the tests, are listed in :doc:`known_issues`.
 

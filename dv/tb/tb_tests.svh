@@ -2539,12 +2539,14 @@
   localparam int GROUP_MDP = 6;
   localparam int GROUP_SB = 7;
   localparam int GROUP_CTRL = 8;
+  localparam int GROUP_TIMING = 9;
 
   function automatic int test_group_of(string name);
     if (atomic_test_owns(name)) return GROUP_ATOMIC;
     if (mdp_test_owns(name)) return GROUP_MDP;
     if (sb_test_owns(name)) return GROUP_SB;
     if (ctrl_test_owns(name)) return GROUP_CTRL;
+    if (timing_test_owns(name)) return GROUP_TIMING;
     case (name)
       "smoke", "throughput", "regs", "exceptions", "line_crossing", "page_crossing", "reset_traffic",
           "commit_after_data", "rob_wrap", "flush_then_dispatch", "drain_two_lanes", "conservative_wait",
@@ -2682,6 +2684,12 @@
     test_done = 1;
   end
 
+  initial begin
+    wait (test_group == GROUP_TIMING);
+    run_timing_test(test_base);
+    test_done = 1;
+  end
+
   task automatic run_test();
     bit counts = test_name != "regs";
     int mode;
@@ -2710,3 +2718,5 @@
     end_checks(counts, 1);
     print_stats();
   endtask
+
+`include "tb_tests_timing.svh"
