@@ -32,6 +32,10 @@ Weaknesses of the tests
      - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. With the present random streams every line of the list passes in both simulators (``make test``). Only ``flush_cancel_candidate`` gives its ops PCs of their own
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
+   * - an atomic result beside due store completions
+     - ``timing_completion_lanes`` runs stores only. An LR, SC, AMO or fence result takes ``cpl0`` and can hold a due store back a cycle, and that case is checked only by the port checker, which asserts the lower bounds and the order of the two ports but not the cycle of each completion
+   * - flushes between two ops at the queue tails
+     - ``timing_rollback`` flushes at the ROB position of an op, because the testbench takes a directed flush position from its program. A flush position in a gap between two ops kills the same entries as a flush at the younger op, and only the random flushes of other tests place one there
 
 Checks not run yet
 ------------------
