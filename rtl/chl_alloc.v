@@ -312,33 +312,23 @@ module chl_alloc (
     endcase
   end
 
-  // first killed entry from each head
-  wire lq_kill_any;
-  wire [LQ_ENTRIES-1:0] lq_kill_first_oh;
-  wire [LQ_IDX_W-1:0] lq_kill_first_idx;
-  wire unused_lq_kill_second_valid;
-  wire [LQ_ENTRIES-1:0] unused_lq_kill_second_oh;
-  wire [LQ_IDX_W-1:0] unused_lq_kill_second_idx;
+  // first killed entry of the LQ
+  // The killed loads are always the young end of the queue, so the first one is where the kill
+  // vector rises, or the head when a full queue dies whole. This keeps the search from the head
+  // off the flush path of the LQ tail.
+  wire [LQ_ENTRIES-1:0] lq_kill_now = lq_kill & {LQ_ENTRIES{fl_valid}};
+  wire [LQ_ENTRIES-1:0] lq_kill_before = {lq_kill_now[LQ_ENTRIES-2:0], lq_kill_now[LQ_ENTRIES-1]};
+  wire lq_kill_any = |lq_kill_now;
+  wire [LQ_ENTRIES-1:0] lq_kill_first_oh = lq_kill_now & (~lq_kill_before | lq_head_oh);
+  wire [LQ_IDX_W-1:0] lq_kill_first_idx = lq_encode(lq_kill_first_oh);
+
+  // first killed entry of the SQ
   wire sq_kill_any;
   wire [SQ_ENTRIES-1:0] sq_kill_first_oh;
   wire [SQ_IDX_W-1:0] sq_kill_first_idx;
   wire unused_sq_kill_second_valid;
   wire [SQ_ENTRIES-1:0] unused_sq_kill_second_oh;
   wire [SQ_IDX_W-1:0] unused_sq_kill_second_idx;
-
-  chl_pick_oldest #(
-      .N    (LQ_ENTRIES),
-      .IDX_W(LQ_IDX_W)
-  ) u_lq_kill_pick (
-      .req         (lq_kill & {LQ_ENTRIES{fl_valid}}),
-      .head        (lq_head_idx),
-      .first_valid (lq_kill_any),
-      .first_oh    (lq_kill_first_oh),
-      .first_idx   (lq_kill_first_idx),
-      .second_valid(unused_lq_kill_second_valid),
-      .second_oh   (unused_lq_kill_second_oh),
-      .second_idx  (unused_lq_kill_second_idx)
-  );
 
   chl_pick_oldest #(
       .N    (SQ_ENTRIES),
@@ -356,7 +346,7 @@ module chl_alloc (
 
   // The index after the first killed entry is encoded from the rotated
   // one-hot rather than incremented, to keep an adder off the flush path.
-  wire lq_kill_below_head = |(lq_kill_first_oh & ~lq_at_or_above_head);
+  wire lq_kill_below_head = ~|(lq_kill_now & lq_at_or_above_head);
   wire [LQ_PTR_W-1:0] lq_flush_tail = {lq_head[LQ_IDX_W] ^ lq_kill_below_head, lq_kill_first_idx};
   wire [LQ_IDX_W-1:0] lq_flush_tail_plus_one = lq_encode(
       {lq_kill_first_oh[LQ_ENTRIES-2:0], lq_kill_first_oh[LQ_ENTRIES-1]}

@@ -396,19 +396,20 @@ module chl_lq (
 
       // write port decode
       wire kill = fl_valid & valid & ~rob_older(rob, fl_rob);
-      wire live = valid & ~kill & ~alloc_lq_commit[e];
+      wire held = valid & ~alloc_lq_commit[e];
+      wire live = held & ~kill;
       wire alloc0 = alloc_lq_we0 & (alloc_lq_idx0 == ENTRY);
       wire alloc1 = alloc_lq_we1 & (alloc_lq_idx1 == ENTRY);
-      wire s1_0 = live & lp0_s1_valid & lq_s1_sel0[e];
-      wire s1_1 = live & lp1_s1_valid & lq_s1_sel1[e];
+      wire s1_0 = held & lp0_s1_valid & lq_s1_sel0[e];
+      wire s1_1 = held & lp1_s1_valid & lq_s1_sel1[e];
       wire record_0 = s1_0 & lp0_s1_search & ~lp0_s1_half;
       wire record_1 = s1_1 & lp1_s1_search & ~lp1_s1_half;
-      wire s2_0 = live & lp0_s2_wr & (lp0_s2_idx == ENTRY);
-      wire s2_1 = live & lp1_s2_wr & (lp1_s2_idx == ENTRY);
-      wire s3_0 = live & lp0_s3_valid & (lp0_s3_idx == ENTRY);
-      wire s3_1 = live & lp1_s3_valid & (lp1_s3_idx == ENTRY);
-      wire pick = live & (rp_lp0_pick_oh[e] | rp_lp1_pick_oh[e]);
-      wire bounce = live & ((lp0_s0_bounce & lq_pick0_s0 & (lq_pick0_idx_s0 == ENTRY)) |
+      wire s2_0 = held & lp0_s2_wr & (lp0_s2_idx == ENTRY);
+      wire s2_1 = held & lp1_s2_wr & (lp1_s2_idx == ENTRY);
+      wire s3_0 = held & lp0_s3_valid & (lp0_s3_idx == ENTRY);
+      wire s3_1 = held & lp1_s3_valid & (lp1_s3_idx == ENTRY);
+      wire pick = held & (rp_lp0_pick_oh[e] | rp_lp1_pick_oh[e]);
+      wire bounce = held & ((lp0_s0_bounce & lq_pick0_s0 & (lq_pick0_idx_s0 == ENTRY)) |
                             (lp1_s0_bounce & lq_pick1_s0 & (lq_pick1_idx_s0 == ENTRY)));
       wire wait_0 = s3_0 & ~lp0_s3_done;
       wire wait_1 = s3_1 & ~lp1_s3_done;
@@ -418,6 +419,7 @@ module chl_lq (
       // mask row and link bit
       wire [SQ_ENTRIES-1:0] mask_written = alloc0 ? alloc_lq_mask0 : alloc1 ? alloc_lq_mask1 : mask;
       wire [SQ_ENTRIES-1:0] mask_next = mask_written & ~alloc_sq_commit;
+      wire [SQ_ENTRIES-1:0] mask_kept = mask & ~alloc_sq_commit;
       wire [WAIT_ARG_W-1:0] arg_next = wait_0 ? lp0_s3_wait_arg : wait_1 ? lp1_s3_wait_arg : wait_arg;
 
       // reverse search, every half of the load against every half of the store
@@ -446,15 +448,36 @@ module chl_lq (
       wire same_line1 = (line == lp1_s2_line) | (split & (line2 == lp1_s2_line));
       wire ordered = live & ~to_wait & lq_searched[e] & lq_marked[e];
 
-      // the link bit is registered from the next mask and argument, which keeps the 64:1 mask mux
-      // off the reissue pick path
+      // The write decodes above leave out the kill, which the state block applies last. A killed
+      // row can still take a wait or a payload write, which is harmless because it is rewritten
+      // when it is allocated again.
+
+      // The link bit is registered from the next argument, which keeps the 64:1 mask mux off the
+      // reissue pick path. It selects from the held row, not the row written at dispatch, because a
+      // row just allocated has no wait. Its link bit is stale for that one cycle only.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           mask <= {SQ_ENTRIES{1'b0}};
           link <= 1'b0;
         end else begin
           mask <= mask_next;
-          link <= mask_next[arg_next[SQ_IDX_W-1:0]];
+          link <= mask_kept[arg_next[SQ_IDX_W-1:0]];
+        end
+      end
+
+      // wait record
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_kind <= WAIT_NONE;
+          wait_arg  <= {WAIT_ARG_W{1'b0}};
+        end else begin
+          if (wait_0 | wait_1) begin
+            wait_kind <= wait_0 ? lp0_s3_wait : lp1_s3_wait;
+            wait_arg  <= arg_next;
+          end
+          if (bounce) begin
+            wait_kind <= WAIT_NONE;
+          end
         end
       end
 
@@ -469,8 +492,6 @@ module chl_lq (
           marked <= 1'b0;
           split <= 1'b0;
           fwd_valid <= 1'b0;
-          wait_kind <= WAIT_NONE;
-          wait_arg <= {WAIT_ARG_W{1'b0}};
         end else if (kill | alloc_lq_commit[e]) begin
           valid <= 1'b0;
           state <= LQ_FREE;
@@ -511,13 +532,8 @@ module chl_lq (
           if (s3_0 | s3_1) begin
             state <= (s3_0 ? lp0_s3_done : lp1_s3_done) ? LQ_DONE : LQ_WAIT;
           end
-          if (wait_0 | wait_1) begin
-            wait_kind <= wait_0 ? lp0_s3_wait : lp1_s3_wait;
-            wait_arg  <= arg_next;
-          end
           if (bounce) begin
             state <= LQ_WAIT;
-            wait_kind <= WAIT_NONE;
           end
           if (to_wait) begin
             searched <= 1'b0;

@@ -730,9 +730,15 @@ module chl_lq_chk (
       assert property (@(posedge clk) disable iff (!rst_n) lq_waiting[e] == (lq_valid[e] && state[e] == LQ_WAIT))
       else $error("chl_lq: lq_waiting[%0d] disagrees with state %0d", e, $sampled(state[e]));
 
+      // the link bit of a row allocated in the cycle before is stale, and that row does not wait
       a_link :
-      assert property (@(posedge clk) disable iff (!rst_n) lq_link_mask[e] == mask[e][arg[e][SQ_IDX_W-1:0]])
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !$past(alloc0[e] || alloc1[e]) |-> lq_link_mask[e] == mask[e][arg[e][SQ_IDX_W-1:0]])
       else $error("chl_lq: link bit of entry %0d differs from its mask bit", e);
+
+      a_link_alloc :
+      assert property (@(posedge clk) disable iff (!rst_n) alloc0[e] || alloc1[e] |=> !lq_waiting[e])
+      else $error("chl_lq: entry %0d waits in the cycle after its allocation", e);
 
       a_addr_known :
       assert property (@(posedge clk) disable iff (!rst_n) lq_older_addr_known[e] == ((mask[e] & ~sq_addr_ready) == '0))
