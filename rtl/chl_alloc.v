@@ -439,23 +439,22 @@ module chl_alloc (
   wire [SQ_PTR_W-1:0] ld1_sqpos = ld1_after_sq1 ? sq_tail_step2 :
       ld1_after_sq0 ? sq_tail_step1 : sq_tail;
 
-  // snapshot masks from the post-commit sq head
-  wire [SQ_ENTRIES-1:0] sq_from_head_next;
+  // Snapshot masks from the SQ head of this cycle. The LQ clears the SQ ops that commit in the
+  // same cycle from its rows, which keeps the commit off the snapshot.
   wire [SQ_ENTRIES-1:0] ld0_below_sqpos;
   wire [SQ_ENTRIES-1:0] ld1_below_sqpos;
 
   generate
     for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin : g_snapshot
-      assign sq_from_head_next[entry] = (sq_head_next[SQ_IDX_W-1:0] <= entry);
-      assign ld0_below_sqpos[entry]   = (ld0_sqpos[SQ_IDX_W-1:0] > entry);
-      assign ld1_below_sqpos[entry]   = (ld1_sqpos[SQ_IDX_W-1:0] > entry);
+      assign ld0_below_sqpos[entry] = (ld0_sqpos[SQ_IDX_W-1:0] > entry);
+      assign ld1_below_sqpos[entry] = (ld1_sqpos[SQ_IDX_W-1:0] > entry);
     end
   endgenerate
 
-  assign alloc_lq_mask0 = (sq_head_next[SQ_IDX_W] == ld0_sqpos[SQ_IDX_W]) ?
-      (sq_from_head_next & ld0_below_sqpos) : (sq_from_head_next | ld0_below_sqpos);
-  assign alloc_lq_mask1 = (sq_head_next[SQ_IDX_W] == ld1_sqpos[SQ_IDX_W]) ?
-      (sq_from_head_next & ld1_below_sqpos) : (sq_from_head_next | ld1_below_sqpos);
+  assign alloc_lq_mask0 = (sq_head[SQ_IDX_W] == ld0_sqpos[SQ_IDX_W]) ?
+      (sq_at_or_above_head & ld0_below_sqpos) : (sq_at_or_above_head | ld0_below_sqpos);
+  assign alloc_lq_mask1 = (sq_head[SQ_IDX_W] == ld1_sqpos[SQ_IDX_W]) ?
+      (sq_at_or_above_head & ld1_below_sqpos) : (sq_at_or_above_head | ld1_below_sqpos);
 
   // dispatch outputs
   assign dp_ready = dp_ready_q;

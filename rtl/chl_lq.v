@@ -343,6 +343,11 @@ module chl_lq (
   reg [ROB_POS_W-1:0] lq_store_rob_a3;
   wire [LQ_ENTRIES-1:0] lq_live;
 
+  // The SQ ops that commit in a cycle are cleared from the mask rows one cycle later, on the
+  // read side, to keep the commit off the row writes. The rows read the same as with a clear
+  // on the write side.
+  reg [SQ_ENTRIES-1:0] lq_sq_commit_q;
+
   // acquire op of the previous cycle
   reg lq_acq_seen;
   reg [ROB_POS_W-1:0] lq_acq_rob;
@@ -376,7 +381,7 @@ module chl_lq (
       reg [ROB_POS_W-1:0] rob;
       reg [OP_W-1:0] op;
       reg [SQ_PTR_W-1:0] sqpos;
-      reg [SQ_ENTRIES-1:0] mask;
+      reg [SQ_ENTRIES-1:0] mask_stored;
       reg [LINE_W-1:0] line;
       reg [LINE_OFF_W-1:0] start;
       reg [LINE_OFF_W-1:0] last;
@@ -396,20 +401,19 @@ module chl_lq (
 
       // write port decode
       wire kill = fl_valid & valid & ~rob_older(rob, fl_rob);
-      wire held = valid & ~alloc_lq_commit[e];
-      wire live = held & ~kill;
+      wire live = valid & ~kill & ~alloc_lq_commit[e];
       wire alloc0 = alloc_lq_we0 & (alloc_lq_idx0 == ENTRY);
       wire alloc1 = alloc_lq_we1 & (alloc_lq_idx1 == ENTRY);
-      wire s1_0 = held & lp0_s1_valid & lq_s1_sel0[e];
-      wire s1_1 = held & lp1_s1_valid & lq_s1_sel1[e];
+      wire s1_0 = valid & lp0_s1_valid & lq_s1_sel0[e];
+      wire s1_1 = valid & lp1_s1_valid & lq_s1_sel1[e];
       wire record_0 = s1_0 & lp0_s1_search & ~lp0_s1_half;
       wire record_1 = s1_1 & lp1_s1_search & ~lp1_s1_half;
-      wire s2_0 = held & lp0_s2_wr & (lp0_s2_idx == ENTRY);
-      wire s2_1 = held & lp1_s2_wr & (lp1_s2_idx == ENTRY);
-      wire s3_0 = held & lp0_s3_valid & (lp0_s3_idx == ENTRY);
-      wire s3_1 = held & lp1_s3_valid & (lp1_s3_idx == ENTRY);
-      wire pick = held & (rp_lp0_pick_oh[e] | rp_lp1_pick_oh[e]);
-      wire bounce = held & ((lp0_s0_bounce & lq_pick0_s0 & (lq_pick0_idx_s0 == ENTRY)) |
+      wire s2_0 = valid & lp0_s2_wr & (lp0_s2_idx == ENTRY);
+      wire s2_1 = valid & lp1_s2_wr & (lp1_s2_idx == ENTRY);
+      wire s3_0 = valid & lp0_s3_valid & (lp0_s3_idx == ENTRY);
+      wire s3_1 = valid & lp1_s3_valid & (lp1_s3_idx == ENTRY);
+      wire pick = valid & (rp_lp0_pick_oh[e] | rp_lp1_pick_oh[e]);
+      wire bounce = valid & ((lp0_s0_bounce & lq_pick0_s0 & (lq_pick0_idx_s0 == ENTRY)) |
                             (lp1_s0_bounce & lq_pick1_s0 & (lq_pick1_idx_s0 == ENTRY)));
       wire wait_0 = s3_0 & ~lp0_s3_done;
       wire wait_1 = s3_1 & ~lp1_s3_done;
@@ -417,9 +421,8 @@ module chl_lq (
       wire waiting = lq_valid[e] & (lq_state[e*LQ_STATE_W+:LQ_STATE_W] == LQ_WAIT);
 
       // mask row and link bit
+      wire [SQ_ENTRIES-1:0] mask = mask_stored & ~lq_sq_commit_q;
       wire [SQ_ENTRIES-1:0] mask_written = alloc0 ? alloc_lq_mask0 : alloc1 ? alloc_lq_mask1 : mask;
-      wire [SQ_ENTRIES-1:0] mask_next = mask_written & ~alloc_sq_commit;
-      wire [SQ_ENTRIES-1:0] mask_kept = mask & ~alloc_sq_commit;
       wire [WAIT_ARG_W-1:0] arg_next = wait_0 ? lp0_s3_wait_arg : wait_1 ? lp1_s3_wait_arg : wait_arg;
 
       // reverse search, every half of the load against every half of the store
@@ -448,20 +451,20 @@ module chl_lq (
       wire same_line1 = (line == lp1_s2_line) | (split & (line2 == lp1_s2_line));
       wire ordered = live & ~to_wait & lq_searched[e] & lq_marked[e];
 
-      // The write decodes above leave out the kill, which the state block applies last. A killed
-      // row can still take a wait or a payload write, which is harmless because it is rewritten
-      // when it is allocated again.
+      // The write decodes above leave out the kill and the commit, which the state block applies
+      // last. A row that is freed can still take a wait or a payload write, which is harmless
+      // because it is rewritten when it is allocated again.
 
       // The link bit is registered from the next argument, which keeps the 64:1 mask mux off the
       // reissue pick path. It selects from the held row, not the row written at dispatch, because a
       // row just allocated has no wait. Its link bit is stale for that one cycle only.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          mask <= {SQ_ENTRIES{1'b0}};
+          mask_stored <= {SQ_ENTRIES{1'b0}};
           link <= 1'b0;
         end else begin
-          mask <= mask_next;
-          link <= mask_kept[arg_next[SQ_IDX_W-1:0]];
+          mask_stored <= mask_written;
+          link <= mask[arg_next[SQ_IDX_W-1:0]];
         end
       end
 
@@ -592,7 +595,7 @@ module chl_lq (
       assign lq_waiting[e] = waiting;
       assign lq_wait_kind[e*WAIT_W+:WAIT_W] = wait_kind;
       assign lq_wait_arg[e*WAIT_ARG_W+:WAIT_ARG_W] = wait_arg;
-      assign lq_link_mask[e] = link;
+      assign lq_link_mask[e] = link & ~lq_sq_commit_q[wait_arg[SQ_IDX_W-1:0]];
       assign lq_older_addr_known[e] = ~|(mask & ~sq_addr_ready);
 
       // a line-crossing load whose first pass was in s1 in the a0 cycle records its forward source
@@ -688,6 +691,7 @@ module chl_lq (
   // candidate and event registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lq_sq_commit_q <= {SQ_ENTRIES{1'b0}};
       lq_hit_a2 <= {LQ_ENTRIES{1'b0}};
       lq_late_a2 <= {LQ_ENTRIES{1'b0}};
       lq_late_a3 <= {LQ_ENTRIES{1'b0}};
@@ -700,6 +704,7 @@ module chl_lq (
       lq_pick1_s0 <= 1'b0;
       lq_pick1_idx_s0 <= {LQ_IDX_W{1'b0}};
     end else begin
+      lq_sq_commit_q <= alloc_sq_commit;
       lq_hit_a2 <= lq_hit_a1;
       lq_late_a2 <= lq_late_a1;
       // an entry freed before a3 can be allocated again by then

@@ -446,7 +446,7 @@ module chl_alloc_chk (
 
   a_ld0_mask_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_lq_we0 |-> alloc_lq_mask0 == (ld0_window & ~alloc_sq_commit))
+      alloc_lq_we0 |-> alloc_lq_mask0 == ld0_window)
   else
     $error(
         "alloc: load 0 mask %h, expected %h",
@@ -454,13 +454,13 @@ module chl_alloc_chk (
             alloc_lq_mask0
         ),
         $sampled(
-            ld0_window & ~alloc_sq_commit
+            ld0_window
         )
     );
 
   a_ld1_mask_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_lq_we1 |-> alloc_lq_mask1 == (ld1_window & ~alloc_sq_commit))
+      alloc_lq_we1 |-> alloc_lq_mask1 == ld1_window)
   else
     $error(
         "alloc: load 1 mask %h, expected %h",
@@ -468,7 +468,7 @@ module chl_alloc_chk (
             alloc_lq_mask1
         ),
         $sampled(
-            ld1_window & ~alloc_sq_commit
+            ld1_window
         )
     );
 
