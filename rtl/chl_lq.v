@@ -472,15 +472,18 @@ module chl_lq (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wait_kind <= WAIT_NONE;
-          wait_arg  <= {WAIT_ARG_W{1'b0}};
-        end else begin
-          if (wait_0 | wait_1) begin
-            wait_kind <= wait_0 ? lp0_s3_wait : lp1_s3_wait;
-            wait_arg  <= arg_next;
-          end
-          if (bounce) begin
-            wait_kind <= WAIT_NONE;
-          end
+        end else if (bounce) begin
+          wait_kind <= WAIT_NONE;
+        end else if (wait_0 | wait_1) begin
+          wait_kind <= wait_0 ? lp0_s3_wait : lp1_s3_wait;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_arg <= {WAIT_ARG_W{1'b0}};
+        end else if (wait_0 | wait_1) begin
+          wait_arg <= arg_next;
         end
       end
 
