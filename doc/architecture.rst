@@ -272,7 +272,7 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - +280 ps
    * - tail rollback
      - ``fl_rob``, LQ tail register
-     - +4 ps
+     - +577 ps
    * - commit into the store buffer (worst of the design)
      - ``cm_valid``, store buffer mask register
      - -154 ps
@@ -284,5 +284,9 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - +72 ps
 
 The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. The commit path missed nothing in an earlier run of the same store buffer logic, which met the clock with 64 ps to spare, and the tail rollback had 319 ps there.
+
+The link bit of an LQ entry is registered from the entry's held mask row, so the snapshot mask written at allocation does not reach its 64:1 select. A row allocated in the cycle before has no wait yet, and its link bit is stale for that cycle only. The SQ ops that commit in a cycle are cleared from the mask rows a cycle later, on the read side of the rows and of the link bits, and the allocation unit builds each snapshot from the SQ head of the cycle, so the commit reaches no row write. The LQ decodes its entry writes without the kill and the commit, which the state update applies last. The allocation unit takes the first killed LQ entry where the kill vector rises, or the head when a full queue is killed, because the killed loads are always the young end of the queue.
+
+The tail rollback figure in the table comes from the ``make synth`` run after these changes. In that run every endpoint of the LQ and the allocation unit has at least 229 ps to spare in static timing. The link bits have 487 ps, the mask rows 300 ps, the LQ entries reached from ``fl_valid`` and ``fl_rob`` 369 ps and the SQ tail 367 ps. The reissue pick now starts at the registered commit vector of the LQ and has 427 ps. The estimate of the layout leaves 64 ps on the paths of these two units, from ``fl_valid`` into the forward state of an LQ entry.
 
 The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. Paths that a change of the RTL does not touch can move by up to about 190 ps from one run to the next, so a slack below that is not settled until layout.
