@@ -312,33 +312,23 @@ module chl_alloc (
     endcase
   end
 
-  // first killed entry from each head
-  wire lq_kill_any;
-  wire [LQ_ENTRIES-1:0] lq_kill_first_oh;
-  wire [LQ_IDX_W-1:0] lq_kill_first_idx;
-  wire unused_lq_kill_second_valid;
-  wire [LQ_ENTRIES-1:0] unused_lq_kill_second_oh;
-  wire [LQ_IDX_W-1:0] unused_lq_kill_second_idx;
+  // first killed entry of the LQ
+  // The killed loads are always the young end of the queue, so the first one is where the kill
+  // vector rises, or the head when a full queue dies whole. This keeps the search from the head
+  // off the flush path of the LQ tail.
+  wire [LQ_ENTRIES-1:0] lq_kill_now = lq_kill & {LQ_ENTRIES{fl_valid}};
+  wire [LQ_ENTRIES-1:0] lq_kill_before = {lq_kill_now[LQ_ENTRIES-2:0], lq_kill_now[LQ_ENTRIES-1]};
+  wire lq_kill_any = |lq_kill_now;
+  wire [LQ_ENTRIES-1:0] lq_kill_first_oh = lq_kill_now & (~lq_kill_before | lq_head_oh);
+  wire [LQ_IDX_W-1:0] lq_kill_first_idx = lq_encode(lq_kill_first_oh);
+
+  // first killed entry of the SQ
   wire sq_kill_any;
   wire [SQ_ENTRIES-1:0] sq_kill_first_oh;
   wire [SQ_IDX_W-1:0] sq_kill_first_idx;
   wire unused_sq_kill_second_valid;
   wire [SQ_ENTRIES-1:0] unused_sq_kill_second_oh;
   wire [SQ_IDX_W-1:0] unused_sq_kill_second_idx;
-
-  chl_pick_oldest #(
-      .N    (LQ_ENTRIES),
-      .IDX_W(LQ_IDX_W)
-  ) u_lq_kill_pick (
-      .req         (lq_kill & {LQ_ENTRIES{fl_valid}}),
-      .head        (lq_head_idx),
-      .first_valid (lq_kill_any),
-      .first_oh    (lq_kill_first_oh),
-      .first_idx   (lq_kill_first_idx),
-      .second_valid(unused_lq_kill_second_valid),
-      .second_oh   (unused_lq_kill_second_oh),
-      .second_idx  (unused_lq_kill_second_idx)
-  );
 
   chl_pick_oldest #(
       .N    (SQ_ENTRIES),
@@ -356,7 +346,7 @@ module chl_alloc (
 
   // The index after the first killed entry is encoded from the rotated
   // one-hot rather than incremented, to keep an adder off the flush path.
-  wire lq_kill_below_head = |(lq_kill_first_oh & ~lq_at_or_above_head);
+  wire lq_kill_below_head = ~|(lq_kill_now & lq_at_or_above_head);
   wire [LQ_PTR_W-1:0] lq_flush_tail = {lq_head[LQ_IDX_W] ^ lq_kill_below_head, lq_kill_first_idx};
   wire [LQ_IDX_W-1:0] lq_flush_tail_plus_one = lq_encode(
       {lq_kill_first_oh[LQ_ENTRIES-2:0], lq_kill_first_oh[LQ_ENTRIES-1]}
@@ -449,23 +439,22 @@ module chl_alloc (
   wire [SQ_PTR_W-1:0] ld1_sqpos = ld1_after_sq1 ? sq_tail_step2 :
       ld1_after_sq0 ? sq_tail_step1 : sq_tail;
 
-  // snapshot masks from the post-commit sq head
-  wire [SQ_ENTRIES-1:0] sq_from_head_next;
+  // Snapshot masks from the SQ head of this cycle. The LQ clears the SQ ops that commit in the
+  // same cycle from its rows, which keeps the commit off the snapshot.
   wire [SQ_ENTRIES-1:0] ld0_below_sqpos;
   wire [SQ_ENTRIES-1:0] ld1_below_sqpos;
 
   generate
     for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin : g_snapshot
-      assign sq_from_head_next[entry] = (sq_head_next[SQ_IDX_W-1:0] <= entry);
-      assign ld0_below_sqpos[entry]   = (ld0_sqpos[SQ_IDX_W-1:0] > entry);
-      assign ld1_below_sqpos[entry]   = (ld1_sqpos[SQ_IDX_W-1:0] > entry);
+      assign ld0_below_sqpos[entry] = (ld0_sqpos[SQ_IDX_W-1:0] > entry);
+      assign ld1_below_sqpos[entry] = (ld1_sqpos[SQ_IDX_W-1:0] > entry);
     end
   endgenerate
 
-  assign alloc_lq_mask0 = (sq_head_next[SQ_IDX_W] == ld0_sqpos[SQ_IDX_W]) ?
-      (sq_from_head_next & ld0_below_sqpos) : (sq_from_head_next | ld0_below_sqpos);
-  assign alloc_lq_mask1 = (sq_head_next[SQ_IDX_W] == ld1_sqpos[SQ_IDX_W]) ?
-      (sq_from_head_next & ld1_below_sqpos) : (sq_from_head_next | ld1_below_sqpos);
+  assign alloc_lq_mask0 = (sq_head[SQ_IDX_W] == ld0_sqpos[SQ_IDX_W]) ?
+      (sq_at_or_above_head & ld0_below_sqpos) : (sq_at_or_above_head | ld0_below_sqpos);
+  assign alloc_lq_mask1 = (sq_head[SQ_IDX_W] == ld1_sqpos[SQ_IDX_W]) ?
+      (sq_at_or_above_head & ld1_below_sqpos) : (sq_at_or_above_head | ld1_below_sqpos);
 
   // dispatch outputs
   assign dp_ready = dp_ready_q;
