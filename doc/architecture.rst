@@ -63,7 +63,7 @@ The top ``chl_lsq`` holds no logic. The shared constants are in ``rtl/include/ch
 Ages and snapshot masks
 -----------------------
 
-The LQ and the SQ are circular and in program order, so age inside one queue follows from the head pointer. Between the queues age comes from ROB positions. Each load carries a snapshot mask with one bit for each SQ entry. At allocation it holds the circular range from the SQ head, advanced past the SQ ops that commit in the same cycle, up to the load's own SQ position, which is the SQ tail plus the number of SQ ops in the load's dispatch group that are older by ROB position. When an SQ op commits its column is cleared in every row, and the clear wins over a row written in the same cycle. A set bit therefore always names a live SQ op older than the load, which a checker asserts in every test.
+The LQ and the SQ are circular and in program order, so age inside one queue follows from the head pointer. Between the queues age comes from ROB positions. Each load carries a snapshot mask with one bit for each SQ entry. At allocation it holds the circular range from the SQ head up to the load's own SQ position, which is the SQ tail plus the number of SQ ops in the load's dispatch group that are older by ROB position. When an SQ op commits its column is cleared in every row, including a row written in the same cycle. The LQ applies that clear one cycle later on the read side of each row, so a row as read never holds a committed op. A set bit therefore always names a live SQ op older than the load, which a checker asserts in every test.
 
 The load also keeps its own SQ position. The load pipe splits the mask there into older entries below the position and older entries at or above it, which are the ones from before the SQ index wrapped. The youngest older store is then the highest set bit of the lower part or, when that part is empty, the highest set bit of the upper part. Splitting at the load's own position rather than at the allocation cycle's tail matters when a store of the same group is older than the load.
 

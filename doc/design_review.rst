@@ -16,7 +16,7 @@ First review
      - Covered by
    * - A store commits in the cycle a load is allocated. The load keeps the store's bit in its snapshot mask, the SQ wraps, and a younger store to the same address is allocated into that entry. The load then forwards younger data or waits on it forever.
      - data corruption, hang
-     - The snapshot leaves out SQ ops that commit in the allocation cycle, a column clear wins over a row write in the same cycle, and a checker holds that every set mask bit names a live older SQ op.
+     - The column of an SQ op that commits is cleared in every mask row, including a row written in the same cycle, before any reader sees the row, and a checker holds that every set mask bit names a live older SQ op.
      - ``review_commit_snapshot``, and the mask checker in every test
    * - A load forwards from store X in SQ 5 and X commits. A store Y that is older than the load but younger than X then resolves to the same address. Compared by SQ index relative to the head, X now looks younger than Y, so the reverse search skips the load, which retires X's stale value.
      - data corruption
