@@ -28,8 +28,6 @@ Weaknesses of the tests
      - ``sq_a1``, ``lq_search`` and ``replay_flush`` prove the steps from A0 to A3 one unit at a time, and ``lq_candidates`` proves of ``chl_lq`` the rules that ``replay_flush`` takes for its candidates. The chain is still not one proof. The LQ head of the candidate harness is its own record, which follows the rules under which ``alloc_queues`` proves the head of ``chl_alloc``, and the two are joined by that argument only. The rule that a held ``fr_rob`` stays within 256 positions of ``rob_head`` is a rule of the ROB and is assumed. The proofs of the chain run at ``LQ_ENTRIES`` = 8 and ``SQ_ENTRIES`` = 4, so the full size, whose LQ of 96 entries wraps at a size that is not a power of two, is covered by the checkers in simulation only (``a_flush_a3`` and the ``a_cand_`` assertions of the LQ checker)
    * - the choice of the youngest of two store buffer entries that could take a merge
      - not reached by ``sb_order_coal1``. At its 9 entries a commit is taken with at most five entries in the buffer, so only the fifth can take a merge. The proof rests the choice on the open bits, which it asserts for every entry, and the scoreboard models the choice in simulation at 16 entries. At 16 entries an earlier form of the harness was not decided within 10 minutes, and the present form has not been run at that size
-   * - predictor entries in directed tests
-     - the directed tests draw their PCs from the pool of 64, and many hold a store's address while they wait for a younger load. When a PC of the round was trained in an earlier round, the load can be predicted to wait for that store, and the test stops with no result for the load. This is a failure of the test, not of the unit. With the present random streams every line of the list passes in both simulators (``make test``). Only ``flush_cancel_candidate`` gives its ops PCs of their own
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
 

@@ -47,7 +47,9 @@ Random numbers come from the testbench's own generator rather than from ``$urand
 Programs
 ~~~~~~~~
 
-A program is a list of loads and stores in program order. Random programs draw the kind, the size (byte to doubleword), the sign and a line from a pool of 3 to 16 lines. Pool lines come in groups that differ only in bit 49, or in one random bit between 10 and 48, of the line address, so a compare of part of the address would forward wrongly. Accesses are naturally aligned unless a test asks for accesses misaligned inside a line or crossing a line. Store data is a full 64-bit register value, and only its low bytes are stored. The fields of the op word that a load or store does not use (aq, rl, fence sets, AMO function, and the sign bit of a store) are random. ROB positions advance by one or, in 30% of ops, by one to three more, which stands for other instructions between memory ops. At most 256 positions are in flight. PCs come from a pool of 64.
+A program is a list of loads and stores in program order. Random programs draw the kind, the size (byte to doubleword), the sign and a line from a pool of 3 to 16 lines. Pool lines come in groups that differ only in bit 49, or in one random bit between 10 and 48, of the line address, so a compare of part of the address would forward wrongly. Accesses are naturally aligned unless a test asks for accesses misaligned inside a line or crossing a line. Store data is a full 64-bit register value, and only its low bytes are stored. The fields of the op word that a load or store does not use (aq, rl, fence sets, AMO function, and the sign bit of a store) are random. ROB positions advance by one or, in 30% of ops, by one to three more, which stands for other instructions between memory ops. At most 256 positions are in flight. Random ops take their PCs from a pool of 64.
+
+Ops that a directed test pushes itself take the predictor table indices in turn and get a 4-byte aligned PC of that index (``pc[k:1] ^ pc[2k:k+1]`` with k the index width), so no op shares an index with an op pushed before it until the table has been gone through. Every store-load request marks as possibly trained the index of its load and of every older SQ op that had not committed four cycles before it, and the turn passes over marked indices. A load of a later round is therefore never predicted from a training of an earlier round, whatever the random stream. The exceptions are an op pushed before the request that trains its index, which needs more ops pushed at once than the table has entries, and an op pushed when every index is marked. The stats line of each run gives the number of such ops and of those that had to take a marked index. The predictor tests keep the pool and their fixed PCs, since they rely on PCs that repeat.
 
 Three small pools of lines are kept apart. Error lines, on which every L1D access reports an error, are only read. A forward from a store would hide the error, so the expected outcome of a load touching an error line is always cause 5. Remote lines are only read by the program and written by other harts (below). A non-aliasing program takes a new line for every op.
 
@@ -241,7 +243,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``flush_crossing_source``
      - an 8-byte load at line offset 60 takes its halves from different sources, and a byte store S between them in age gets its address in cycle N after the load has written back. Five rounds: an older store X on the first half and a younger Y on the second with S on Y's half, the L1D on the first half and Y on the second with S on either half, a store buffer entry on the first half and Y on the second with S on Y's half, and Y on the first half and X on the second with S on Y's half. The first writeback must show the planned sources, and each round must raise a store-load request for the load by N+3
    * - ``flush_cancel_candidate``
-     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3. Each op takes a PC of its own on a predictor entry of its own, so that no load is predicted to wait for a store whose address the test holds
+     - loads L1 and L2, of two lines, each run ahead of an older store of their doubleword. The address of L2's store raises a store-load request for L2, which the ROB holds unanswered, and the address of L1's store then comes in cycle N. A flush at ``fr_rob`` or at L2's store, both younger than L1, comes in N, N+1, N+2 or N+3 and cancels the request. The request for L1 must still be output by N+3. Each op takes a predictor index of its own (Programs), so that no load is predicted to wait for a store whose address the test holds
    * - ``flush_wait_s3``
      - a load's address comes in cycle N-1 and the address of an older store of its doubleword in N, so the load is in S1 in N and in S3 in N+2. Its L1D request is refused (rounds 1 and 2) or misses (rounds 3 and 4), on pipe 0 and pipe 1, so the load goes to a wait in S3. A store-load request for it must be output by N+3, and FLUSH_STORE_LOAD must read one more after each round. Rounds 5 and 6 do the same with an 8-byte load at line offset 60 and a store of its first half, whose second pass is refused or misses in N+1, so the load goes to a wait in S3 in N+3. Its request must be output by N+4
    * - ``coalesce_pair``

@@ -112,6 +112,12 @@ package tb_pkg;
   int pct_rob_gap = 30;
   int rob_gap_max = 3;
   int pc_pool = 64;
+  bit own_pcs = 0;
+  bit random_push = 0;
+  int own_pc_next = 0;
+  int own_pc_count = 0;
+  int own_pc_shared = 0;
+  bit index_trained[MDP_ENTRIES];
   bit non_alias = 0;
   longint stream_line;
   int push_gap;
@@ -878,6 +884,30 @@ package tb_pkg;
     return (ret_seq == gen_seq) && (drain_q.size() == 0);
   endfunction
 
+  // predictor index of a pc, pc[k:1] ^ pc[2k:k+1] for a table of 2**k entries
+  function automatic int pc_index(bit [63:0] pc);
+    int width = $clog2(MDP_ENTRIES);
+    return int'(((pc >> 1) ^ (pc >> (width + 1))) & 64'(MDP_ENTRIES - 1));
+  endfunction
+
+  // a 4-byte aligned pc of the given index
+  function automatic bit [63:0] pc_of_index(int index);
+    int width = $clog2(MDP_ENTRIES);
+    return 64'h8000_0000 | (64'(index >> 1) << 2) | (64'(index & 1) << (width + 1));
+  endfunction
+
+  // Directed ops take the predictor indices in turn and pass over every index that a store-load request
+  // may have trained, so a load is never predicted from an earlier round. The draw from the pool is
+  // still made in push_op, which keeps the rest of the random stream of every test as it was.
+  function automatic bit [63:0] next_own_pc();
+    int index = own_pc_next;
+    for (int i = 0; i < MDP_ENTRIES && index_trained[index]; i++) index = (index + 1) % MDP_ENTRIES;
+    if (index_trained[index]) own_pc_shared++;
+    own_pc_next = (index + 1) % MDP_ENTRIES;
+    own_pc_count++;
+    return pc_of_index(index);
+  endfunction
+
   // routines of modules and packages are inlined at every call in the C++ model, class methods are not
   class lib;
     static function void fail(string msg);
@@ -926,6 +956,7 @@ package tb_pkg;
       o.addr = addr;
       o.data = data;
       o.pc = 64'h8000_0000 + 4 * longint'(urand(0, pc_pool - 1));
+      if (own_pcs && !random_push) o.pc = next_own_pc();
       o.junk = 16'(rand32()) & 16'hffc0;
       o.fault = 0;
       o.cause = 0;

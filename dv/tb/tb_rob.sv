@@ -673,6 +673,19 @@ module tb_rob
     if (fr_seen && !rob_older(fr_pos, fl_pos)) fr_seen = 0;
   endtask
 
+  // The request trains the load's index and that of the store whose address found it. The store is
+  // not known here, so every older SQ op that had not committed a few cycles before is taken.
+  function automatic void mark_trained(bit [8:0] rob);
+    for (int s = ret_seq; s < disp_seq; s++) begin
+      if (prog[slot(s)].rob != rob || prog[slot(s)].is_store) continue;
+      index_trained[pc_index(prog[slot(s)].pc)] = 1;
+      for (int older = s - 1; older >= 0 && older >= ret_seq - 64; older--)
+        if (prog[slot(older)].is_store && (older >= ret_seq || prog[slot(older)].t_commit >= cyc - 4))
+          index_trained[pc_index(prog[slot(older)].pc)] = 1;
+      return;
+    end
+  endfunction
+
   task automatic sample_flush_request();
     if (!fr_valid) begin
       fr_was = 0;
@@ -685,6 +698,7 @@ module tb_rob
       r.cause = fr_cause;
       fr_log.push_back(r);
       st_fr[fr_cause]++;
+      if (fr_cause == FLUSH_STORE_LOAD) mark_trained(fr_rob);
       if (fr_cause != FLUSH_STORE_LOAD && fr_cause != FLUSH_LOAD_LOAD && !(fr_cause == FLUSH_ACQUIRE && acq_dispatched))
         fail($sformatf("flush request for rob %0d with cause %0d, though no fence or atomic was dispatched", fr_rob,
                        fr_cause));
@@ -993,7 +1007,11 @@ module tb_rob
     for (int s = disp_seq; grp_n < limit; s++) begin
       if (s >= disp_limit) break;
       if (s == gen_seq) begin
-        if (gen_random && st_loads + st_stores + in_flight() < gen_target) gen_random_op();
+        if (gen_random && st_loads + st_stores + in_flight() < gen_target) begin
+          random_push = 1;
+          gen_random_op();
+          random_push = 0;
+        end
         if (s == gen_seq) break;
       end
       if (pos_diff(prog[slot(s)].rob, head) >= ROB_SPAN) break;

@@ -293,6 +293,8 @@
     for (int i = 4; i < 15; i++) h = {h, $sformatf(" %0d:%0d", i, lat_hist[i])};
     h = {h, $sformatf(" 15+:%0d", lat_hist[15])};
     $display("stats: address to writeback cycles of %0d loads:%s", total, h);
+    $display("stats: %0d directed ops with predictor indices in turn, %0d on a marked index, %0d of %0d indices marked",
+             own_pc_count, own_pc_shared, $countones(index_trained), MDP_ENTRIES);
   endtask
 
   task automatic run_random(int ops);
@@ -2705,6 +2707,7 @@
       do_reset();
     end
     test_base = base;
+    own_pcs = test_group_of(base) != GROUP_MDP;
     test_group = test_group_of(base);
     wait (test_done);
     end_checks(counts, 1);

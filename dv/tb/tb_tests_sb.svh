@@ -126,10 +126,6 @@
       s2 = push_store(at(1, 8 * (round % 4)), SIZE_DOUBLE, urand64());
       l2 = push_load(at(1, 8 * (round % 4)), SIZE_DOUBLE, 0);
 
-      // A PC drawn from the pool can share a predictor entry with an op trained in an earlier round, and
-      // the load would then wait for a store whose address is held. Each op takes a PC of its own, and these
-      // PCs fall on distinct predictor entries.
-      for (int s = s1; s <= l2; s++) prog[slot(s)].pc = 64'h8000_1000 + 4 * longint'(s);
       prog[slot(s1)].addr_hold = 1;
       prog[slot(s2)].addr_hold = 1;
       hold(l1);
