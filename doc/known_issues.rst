@@ -16,8 +16,6 @@ Weaknesses of the tests
 
    * - Weakness
      - State
-   * - the replay counters of a one-line load whose fill comes in its S1, S2 or S3 cycle
-     - ``review_wake_fill_s1`` to ``_s3`` check no counters. ``split_fill_s3`` checks that a miss whose fill has already come counts in REPLAY_MISS for line-crossing loads only. Before that rule was corrected in the load pipe, reads added by hand to the three tests showed the same wrong count for one-line loads, and the corrected rule has not been checked for them by a committed test
    * - the drop rule of the predictor's write buffer
      - ``mdp_write_buffer`` makes store-load requests in planned cycles, each replacing the one before, and checks at the ports which trainings are kept. No directed test makes trainings in consecutive cycles whose load or store already had a set, or a request that follows a flush which cancelled the one before, so those reach the buffer only in the random predictor tests
    * - the coalescing barrier of an LR, SC or AMO

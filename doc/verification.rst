@@ -211,7 +211,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``review_wake_data_s1`` to ``_s3``
      - store data arrives in the S1, S2 or S3 cycle of a load linked to it. The load must complete, and with data in S1 it must forward in 4 cycles
    * - ``review_wake_fill_s1`` to ``_s3``
-     - the fill of a miss arrives in the S1, S2 or S3 cycle of a second load waiting for the same tag, and of a load waiting for any MSHR. Both must complete
+     - the fill of a miss arrives in the S1, S2 or S3 cycle of a second load, whose request in S1 misses on the same tag (two rounds, four MSHRs) or finds no MSHR free (two rounds, one MSHR). Both loads must complete. The first load must make exactly two L1D requests, and the second two with the same tag, or three with one MSHR, its second request missing on its own line in the MSHR that the fill freed. REPLAY_MISS must then be exactly 2 or 3 higher, with the miss whose fill came in S1 to S3 counted, and REPLAY_BANK unchanged. The counters are checked after the last round. Prints ``wake:`` with the two replay counts of each round
    * - ``split_fill_s3``
      - a line-crossing load (8 bytes at offset 60 and 57, 4 at 62, 2 at 63) with its address in cycle N, four rounds on each pipe, whose first half misses with tag T. The fill of T comes in N+4, the S3 cycle of the second half, with the second half hitting or missing on another tag that is filled in N+5. Two bracketing rounds bring the fill of T in N+3 and N+5 with the second half hitting. The requests in N+1 and N+2, the miss of the first half in N+3, the answer of the second half in N+4 and the fill are checked at the ports. Let F be the later of N+4 and the last fill. The wait is recorded at the end of N+4 and ends at most one cycle after its fill, so the load must be in S1 again by F+3 and written back by F+7, with the reference model's data. REPLAY_MISS must then be exactly 1 higher, and REPLAY_BANK, REPLAY_DATA, REPLAY_ADDR, REPLAY_OVERLAP, FORWARDS and PRED_WAIT unchanged. The counters are checked after the last round. Prints ``split:`` with the cycles and the two replay counts of each round
    * - ``review_link_reuse``

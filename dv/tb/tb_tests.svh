@@ -770,6 +770,15 @@
     return -1;
   endfunction
 
+  function automatic int accepted_requests(int s, int from);
+    int n = 0;
+    foreach (req_log[i])
+      if (req_log[i].cyc >= from && req_log[i].accepted && req_log[i].addr == prog[slot(s)].addr &&
+          req_log[i].size == prog[slot(s)].size)
+        n++;
+    return n;
+  endfunction
+
   function automatic int requests_between(int s, int from, int to);
     int n = 0;
     foreach (req_log[i])
@@ -1101,6 +1110,7 @@
 
   // fill in S1, S2 or S3
   task automatic t_wake_fill(int stage);
+    string counter_error = "";
     make_pools(8, 0);
     all_present();
     fill_manual = 1;
@@ -1112,8 +1122,18 @@
       int tag;
       int n;
       int t0;
+      int first;
       int line_a = 1 + round;
       int line_b = 5 + round % 3;
+      int want_requests;
+      int want_miss;
+      bit [31:0] miss_before;
+      bit [31:0] bank_before;
+      bit [31:0] miss_after;
+      bit [31:0] bank_after;
+      reg_read(REG_CNT_REPLAY_MISS, miss_before);
+      reg_read(REG_CNT_REPLAY_BANK, bank_before);
+      first = cyc;
       mshr_count = any ? 1 : 4;
       line_present[line_pool[line_a]] = 0;
       if (any) line_present[line_pool[line_b]] = 0;
@@ -1142,8 +1162,38 @@
       $display("wake: fill of %s in S%0d, load written back %0d cycles after the fill", any ? "any tag" : "its tag",
                k + 1, prog[slot(l1)].t_done - t0);
       wait_idle();
+      tick(2);
+
+      // The request of S1 is not later than the fill, so the second load misses. With one MSHR it misses
+      // again on its own line, in the MSHR that the fill has freed.
+      if (accepted_requests(l0, first) != 2 || requests_between(l0, first, cyc) != 2)
+        fail($sformatf("round %0d: first load made %0d L1D requests, %0d accepted, expected a miss and a hit", round,
+                       requests_between(l0, first, cyc), accepted_requests(l0, first)));
+      want_requests = any ? 3 : 2;
+      if (accepted_requests(l1, first) != want_requests || requests_between(l1, first, cyc) != want_requests)
+        fail($sformatf("round %0d: second load made %0d L1D requests, %0d accepted, expected %0d", round,
+                       requests_between(l1, first, cyc), accepted_requests(l1, first), want_requests));
+      if (first_request(l1, first) != n + 1)
+        fail($sformatf("setup: second load requested in cycle %0d, planned for S1 in %0d", first_request(l1, first),
+                       n + 1));
+
+      // one miss of the first load, and one for every request of the second but its last
+      want_miss = want_requests;
+      reg_read(REG_CNT_REPLAY_MISS, miss_after);
+      reg_read(REG_CNT_REPLAY_BANK, bank_after);
+      $display("wake: fill of %s in S%0d, REPLAY_MISS +%0d, REPLAY_BANK +%0d", any ? "any tag" : "its tag", k + 1,
+               miss_after - miss_before, bank_after - bank_before);
+      if (miss_after - miss_before != 32'(want_miss) && counter_error == "")
+        counter_error = $sformatf("round %0d: REPLAY_MISS rose by %0d with the fill of %s in S%0d, expected %0d", round,
+                                  miss_after - miss_before, any ? "any tag" : "its tag", k + 1, want_miss);
+      if (bank_after != bank_before && counter_error == "")
+        counter_error = $sformatf("round %0d: REPLAY_BANK rose by %0d with the fill of %s in S%0d, expected 0", round,
+                                  bank_after - bank_before, any ? "any tag" : "its tag", k + 1);
     end
     fill_manual = 0;
+
+    // counters are checked last, so that the timing of every round is checked first
+    if (counter_error != "") fail(counter_error);
   endtask
 
   // line-crossing load whose first half misses, fill of its tag near the second half's S3
