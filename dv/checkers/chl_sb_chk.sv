@@ -324,6 +324,9 @@ module chl_sb_chk (
     logic [ENTRY_W-1:0] part;
     logic present;
     int unsigned youngest;
+    part = '0;
+    present = 1'b0;
+    youngest = 0;
     expected_next = expected;
     entry_seq_next = entry_seq;
     write_seq_next = write_seq;
