@@ -890,6 +890,12 @@ package tb_pkg;
     return int'(((pc >> 1) ^ (pc >> (width + 1))) & 64'(MDP_ENTRIES - 1));
   endfunction
 
+  function automatic int marked_indices();
+    int count = 0;
+    foreach (index_trained[i]) count += int'(index_trained[i]);
+    return count;
+  endfunction
+
   // a 4-byte aligned pc of the given index
   function automatic bit [63:0] pc_of_index(int index);
     int width = $clog2(MDP_ENTRIES);

@@ -294,7 +294,7 @@
     h = {h, $sformatf(" 15+:%0d", lat_hist[15])};
     $display("stats: address to writeback cycles of %0d loads:%s", total, h);
     $display("stats: %0d directed ops with predictor indices in turn, %0d on a marked index, %0d of %0d indices marked",
-             own_pc_count, own_pc_shared, $countones(index_trained), MDP_ENTRIES);
+             own_pc_count, own_pc_shared, marked_indices(), MDP_ENTRIES);
   endtask
 
   task automatic run_random(int ops);
