@@ -649,6 +649,7 @@ module chl_alloc_chk (
   logic mask_misses_older;
   always_comb begin
     logic [SQ_ENTRIES-1:0] older_ops;
+    older_ops = '0;
     mask_names_younger = 1'b0;
     mask_misses_older  = 1'b0;
     for (int i = 0; i < LQ_ENTRIES; i++) begin
