@@ -312,37 +312,21 @@ module chl_alloc (
     endcase
   end
 
-  // first killed entry of the LQ
-  // The killed loads are always the young end of the queue, so the first one is where the kill
+  // first killed entry of each queue
+  // The killed entries are always the young end of a queue, so the first one is where the kill
   // vector rises, or the head when a full queue dies whole. This keeps the search from the head
-  // off the flush path of the LQ tail.
+  // off the flush path of both tails.
   wire [LQ_ENTRIES-1:0] lq_kill_now = lq_kill & {LQ_ENTRIES{fl_valid}};
   wire [LQ_ENTRIES-1:0] lq_kill_before = {lq_kill_now[LQ_ENTRIES-2:0], lq_kill_now[LQ_ENTRIES-1]};
   wire lq_kill_any = |lq_kill_now;
   wire [LQ_ENTRIES-1:0] lq_kill_first_oh = lq_kill_now & (~lq_kill_before | lq_head_oh);
   wire [LQ_IDX_W-1:0] lq_kill_first_idx = lq_encode(lq_kill_first_oh);
 
-  // first killed entry of the SQ
-  wire sq_kill_any;
-  wire [SQ_ENTRIES-1:0] sq_kill_first_oh;
-  wire [SQ_IDX_W-1:0] sq_kill_first_idx;
-  wire unused_sq_kill_second_valid;
-  wire [SQ_ENTRIES-1:0] unused_sq_kill_second_oh;
-  wire [SQ_IDX_W-1:0] unused_sq_kill_second_idx;
-
-  chl_pick_oldest #(
-      .N    (SQ_ENTRIES),
-      .IDX_W(SQ_IDX_W)
-  ) u_sq_kill_pick (
-      .req         (sq_kill & {SQ_ENTRIES{fl_valid}}),
-      .head        (sq_head_idx),
-      .first_valid (sq_kill_any),
-      .first_oh    (sq_kill_first_oh),
-      .first_idx   (sq_kill_first_idx),
-      .second_valid(unused_sq_kill_second_valid),
-      .second_oh   (unused_sq_kill_second_oh),
-      .second_idx  (unused_sq_kill_second_idx)
-  );
+  wire [SQ_ENTRIES-1:0] sq_kill_now = sq_kill & {SQ_ENTRIES{fl_valid}};
+  wire [SQ_ENTRIES-1:0] sq_kill_before = {sq_kill_now[SQ_ENTRIES-2:0], sq_kill_now[SQ_ENTRIES-1]};
+  wire sq_kill_any = |sq_kill_now;
+  wire [SQ_ENTRIES-1:0] sq_kill_first_oh = sq_kill_now & (~sq_kill_before | sq_head_oh);
+  wire [SQ_IDX_W-1:0] sq_kill_first_idx = sq_encode(sq_kill_first_oh);
 
   // The index after the first killed entry is encoded from the rotated
   // one-hot rather than incremented, to keep an adder off the flush path.
@@ -352,7 +336,7 @@ module chl_alloc (
       {lq_kill_first_oh[LQ_ENTRIES-2:0], lq_kill_first_oh[LQ_ENTRIES-1]}
   );
 
-  wire sq_kill_below_head = |(sq_kill_first_oh & ~sq_at_or_above_head);
+  wire sq_kill_below_head = ~|(sq_kill_now & sq_at_or_above_head);
   wire [SQ_PTR_W-1:0] sq_flush_tail = {sq_head[SQ_IDX_W] ^ sq_kill_below_head, sq_kill_first_idx};
   wire [SQ_IDX_W-1:0] sq_flush_tail_plus_one = sq_encode(
       {sq_kill_first_oh[SQ_ENTRIES-2:0], sq_kill_first_oh[SQ_ENTRIES-1]}
