@@ -407,24 +407,23 @@ module chl_sq (
   // head entry
   wire [SQ_IDX_W-1:0] head0_idx = alloc_sq_head[SQ_IDX_W-1:0];
   wire [SQ_ENTRIES-1:0] head0_oh = ENTRY_ZERO << head0_idx;
-  wire [SQ_ENTRIES-1:0] head1_oh = {head0_oh[SQ_ENTRIES-2:0], head0_oh[SQ_ENTRIES-1]};
 
   // head mask
   // The completion pick takes the entries at or above the head from a register written with the
-  // head of the next cycle, which keeps the head decode off the pick. The head moves by the
-  // commits at the head and the entry after it.
-  wire head0_commit = |(alloc_sq_commit & head0_oh);
-  wire head1_commit = |(alloc_sq_commit & head1_oh);
-  wire [SQ_IDX_W-1:0] head_next_idx;
+  // head of the next cycle, which keeps the head decode off the pick. The commits are always the
+  // oldest entries, so the next mask is the present one less the committed entries. A commit of
+  // the last entry wraps the head, and the mask then refills except for a committed entry 0. This
+  // keeps the head decode and the commit count off the mask register.
   reg [SQ_ENTRIES-1:0] sq_from_head;
+  wire head_wraps = alloc_sq_commit[SQ_ENTRIES-1];
+  wire [SQ_ENTRIES-1:0] from_head_next = head_wraps ? ~(alloc_sq_commit & ~sq_from_head) :
+      (sq_from_head & ~alloc_sq_commit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_from_head <= {SQ_ENTRIES{1'b1}};
     end else begin
-      for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
-        sq_from_head[entry] <= (head_next_idx <= entry[SQ_IDX_W-1:0]);
-      end
+      sq_from_head <= from_head_next;
     end
   end
 
@@ -665,9 +664,6 @@ module chl_sq (
       assign window_idx[window*SQ_IDX_W+:SQ_IDX_W] = idx;
     end
   endgenerate
-
-  assign head_next_idx = (head0_commit & head1_commit) ? window_idx[2*SQ_IDX_W+:SQ_IDX_W] :
-      ((head0_commit | head1_commit) ? window_idx[SQ_IDX_W+:SQ_IDX_W] : head0_idx);
 
   reg [SQ_WINDOW*KIND_W-1:0] sq_window_kind;
   reg [SQ_WINDOW*LINE_W-1:0] sq_window_line;
