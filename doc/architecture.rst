@@ -272,7 +272,7 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - +280 ps
    * - tail rollback
      - ``fl_rob``, LQ tail register
-     - +577 ps
+     - +457 ps
    * - commit into the store buffer (worst of the design)
      - ``cm_valid``, store buffer mask register
      - -154 ps
@@ -281,17 +281,19 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - +755 ps
    * - SQ completion pick
      - SQ entry op, second completion register
-     - +357 ps
+     - +301 ps
    * - into the SQ
-     - ``fl_valid``, SQ entry address-ready bit
-     - +274 ps
+     - ``sa_idx``, SQ entry end byte
+     - +290 ps
 
 The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. The commit path missed nothing in an earlier run of the same store buffer logic, which met the clock with 64 ps to spare, and the tail rollback had 319 ps there.
 
-The SQ completion pick reads the entries at or above the head from a mask register. The mask is written in the cycle before with the head advanced by the commits of that cycle, so the head decode is not on the path into the completion registers. The store address port forms the last byte and the alignment of the access for every size from the address alone, and the size read from the entry only selects among them. ``make synth`` reports the worst paths into and out of the SQ as the ``sq_in`` and ``sq_out`` paths.
+The SQ completion pick reads the entries at or above the head from a mask register. The mask is written in the cycle before with the head advanced by the commits of that cycle, so the head decode is not on the path into the completion registers. Because the commits are always the oldest entries, the next mask is the present one with the committed entries cleared. A commit of the last entry wraps the head, and the mask is then set again except for entry 0 when it commits in the same cycle. Neither the head decode nor the commit count is on the path into the mask register. The store address port forms the last byte and the alignment of the access for every size from the address alone, and the size read from the entry only selects among them. ``make synth`` reports the worst paths into and out of the SQ as the ``sq_in`` and ``sq_out`` paths.
 
-The link bit of an LQ entry is registered from the entry's held mask row, so the snapshot mask written at allocation does not reach its 64:1 select. A row allocated in the cycle before has no wait yet, and its link bit is stale for that cycle only. The SQ ops that commit in a cycle are cleared from the mask rows a cycle later, on the read side of the rows and of the link bits, and the allocation unit builds each snapshot from the SQ head of the cycle, so the commit reaches no row write. The LQ decodes its entry writes without the kill and the commit, which the state update applies last. The allocation unit takes the first killed LQ entry where the kill vector rises, or the head when a full queue is killed, because the killed loads are always the young end of the queue.
+The link bit of an LQ entry is registered from the entry's held mask row, so the snapshot mask written at allocation does not reach its 64:1 select. A row allocated in the cycle before has no wait yet, and its link bit is stale for that cycle only. The SQ ops that commit in a cycle are cleared from the mask rows a cycle later, on the read side of the rows and of the link bits, and the allocation unit builds each snapshot from the SQ head of the cycle, so the commit reaches no row write. The LQ decodes its entry writes without the kill and the commit, which the state update applies last. The allocation unit takes the first killed entry of the LQ and of the SQ where the kill vector rises, or the head when a full queue is killed, because the killed entries are always the young end of a queue. The checker of the allocation unit asserts this shape of both kill vectors.
 
 The tail rollback figure in the table comes from the ``make synth`` run after these changes. In that run every endpoint of the LQ and the allocation unit has at least 229 ps to spare in static timing. The link bits have 487 ps, the mask rows 300 ps, the LQ entries reached from ``fl_valid`` and ``fl_rob`` 369 ps and the SQ tail 367 ps. The reissue pick now starts at the registered commit vector of the LQ and has 427 ps. The estimate of the layout leaves 64 ps on the paths of these two units, from ``fl_valid`` into the forward state of an LQ entry.
+
+The figures of the tail rollback, the SQ completion pick and the paths into the SQ come from a later ``make synth`` run, after the SQ tail and the SQ head mask took the forms above. The tail rollback of the SQ had 39 ps before that change and the SQ head mask 142 ps, from ``fl_rob`` and ``cm_valid``. In the later run the worst rollback path ends at the LQ tail with 457 ps, so the SQ tail has at least as much, and every endpoint in the SQ, the head mask included, has at least 290 ps.
 
 The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. Paths that a change of the RTL does not touch can move by up to about 190 ps from one run to the next, so a slack below that is not settled until layout.
