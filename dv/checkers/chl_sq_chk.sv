@@ -677,6 +677,27 @@ module chl_sq_chk (
   else $error("sq head mask %h, expected %h for head %0d", sq_from_head, from_head_expected,
               head0_idx);
 
+  // The head mask is updated from the commit vector alone, so the commits must be the oldest
+  // entries and the head must advance by their number.
+  logic [SQ_ENTRIES-1:0] commit_one_expected;
+  logic [SQ_ENTRIES-1:0] commit_two_expected;
+  assign commit_one_expected = SQ_ENTRIES'(1) << head0_idx;
+  assign commit_two_expected = commit_one_expected |
+      ((head0_idx == SQ_IDX_W'(SQ_ENTRIES - 1)) ? SQ_ENTRIES'(1) : commit_one_expected << 1);
+
+  commit_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_commit == '0 || alloc_sq_commit == commit_one_expected ||
+      alloc_sq_commit == commit_two_expected)
+  else $error("sq commit vector %h is not the oldest entries from head %0d", alloc_sq_commit,
+              head0_idx);
+
+  head_follows_commits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> int'(alloc_sq_head) == (int'($past(alloc_sq_head)) + $countones($past(alloc_sq_commit)))
+      % (2 * SQ_ENTRIES))
+  else $error("sq head %0d did not advance by the commits", alloc_sq_head);
+
   // head read ports
   head0_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
