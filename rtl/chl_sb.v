@@ -318,20 +318,21 @@ module chl_sb (
   end
 
   // retiring ops
-  wire commit0 = sb_cm_fire & (cm_sq_cnt != 2'd0);
-  wire commit1 = sb_cm_fire & (cm_sq_cnt == 2'd2);
+  // The commit count and valid arrive late. Every write, merge and count is prepared from
+  // registered state for one and for two retiring ops, and the count selects at the registers.
+  wire commit_one = sb_cm_fire & (cm_sq_cnt != 2'd0) & (cm_sq_cnt != 2'd2);
+  wire commit_two = sb_cm_fire & (cm_sq_cnt == 2'd2);
   wire head0_store = head0_kind == KIND_STORE;
   wire head1_store = head1_kind == KIND_STORE;
-  wire store0 = commit0 & head0_store;
-  wire store1 = commit1 & head1_store;
 
-  assign sb_ev_stores = {1'b0, store0} + {1'b0, store1};
+  assign sb_ev_stores = {1'b0, (commit_one | commit_two) & head0_store} +
+      {1'b0, commit_two & head1_store};
 
-  // doublewords a and b of head 0, c and d of head 1
-  wire part_a = store0;
-  wire part_b = store0 & head0_cross;
-  wire part_c = store1;
-  wire part_d = store1 & head1_cross;
+  // doublewords a and b of head 0, c and d of head 1, as if both commit
+  wire part_a = head0_store;
+  wire part_b = head0_store & head0_cross;
+  wire part_c = head1_store;
+  wire part_d = head1_store & head1_cross;
 
   wire [SB_ENTRIES-1:0] target_a;
   wire [SB_ENTRIES-1:0] target_b;
@@ -343,37 +344,52 @@ module chl_sb (
   wire alloc_c = part_c & ~|target_c;
   wire alloc_d = part_d & ~|target_d;
 
-  wire [STEP_W-1:0] write_count = {2'b00, alloc_a} + {2'b00, alloc_b} + {2'b00, alloc_c} +
-      {2'b00, alloc_d};
+  wire [STEP_W-1:0] write_count_one = {2'b00, alloc_a} + {2'b00, alloc_b};
+  wire [STEP_W-1:0] write_count_two = write_count_one + {2'b00, alloc_c} + {2'b00, alloc_d};
   wire [1:0] offset_b = {1'b0, alloc_a};
   wire [1:0] offset_c = offset_b + {1'b0, alloc_b};
   wire [1:0] offset_d = offset_c + {1'b0, alloc_c};
 
   // new entries in consecutive slots from the tail
+  // Head 0 fills the first slots, and the same images serve one retiring op or two. Head 0 is
+  // tested first because a head 1 that does not retire may hold no op, and it must reach no slot
+  // that is written.
   reg [4*ENTRY_W-1:0] slot_image;
   integer k;
   always @(*) begin
     for (k = 0; k < 4; k = k + 1) begin
-      slot_image[k*ENTRY_W+:ENTRY_W] = ({ENTRY_W{alloc_a & (k == 0)}} & head0_first) |
-          ({ENTRY_W{alloc_b & (offset_b == k[1:0])}} & head0_second) |
-          ({ENTRY_W{alloc_c & (offset_c == k[1:0])}} & head1_first) |
-          ({ENTRY_W{alloc_d & (offset_d == k[1:0])}} & head1_second);
+      if (alloc_a & (k == 0)) slot_image[k*ENTRY_W+:ENTRY_W] = head0_first;
+      else if (alloc_b & (offset_b == k[1:0])) slot_image[k*ENTRY_W+:ENTRY_W] = head0_second;
+      else if (alloc_c & (offset_c == k[1:0])) slot_image[k*ENTRY_W+:ENTRY_W] = head1_first;
+      else slot_image[k*ENTRY_W+:ENTRY_W] = head1_second;
     end
   end
 
-  wire [SB_IDX_W-1:0] write_idx1 = index_add(sb_tail_idx, STEP_ONE);
-  wire [SB_IDX_W-1:0] write_idx2 = index_add(sb_tail_idx, STEP_TWO);
-  wire [SB_IDX_W-1:0] write_idx3 = index_add(sb_tail_idx, STEP_THREE);
-  wire [4*SB_ENTRIES-1:0] tail_oh = {
-    ENTRY_ONE << write_idx3,
-    ENTRY_ONE << write_idx2,
-    ENTRY_ONE << write_idx1,
-    ENTRY_ONE << sb_tail_idx
-  };
-  wire [SB_ENTRIES-1:0] write_any = (tail_oh[0+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd0}}) |
-      (tail_oh[SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd1}}) |
-      (tail_oh[2*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd2}}) |
-      (tail_oh[3*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count > 3'd3}});
+  // tail and the slots after it, one-hot
+  wire [  SB_ENTRIES-1:0] tail_first = ENTRY_ONE << sb_tail_idx;
+  wire [4*SB_ENTRIES-1:0] tail_oh;
+
+  genvar t;
+  genvar u;
+  generate
+    for (t = 0; t < 4; t = t + 1) begin : g_ahead
+      for (u = 0; u < SB_ENTRIES; u = u + 1) begin : g_bit
+        assign tail_oh[t*SB_ENTRIES+(u+t)%SB_ENTRIES] = tail_first[u];
+      end
+    end
+  endgenerate
+
+  wire [SB_ENTRIES-1:0] write_one = (tail_oh[0+:SB_ENTRIES] & {SB_ENTRIES{write_count_one > 3'd0}}) |
+      (tail_oh[SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count_one > 3'd1}});
+  wire [SB_ENTRIES-1:0] write_two = (tail_oh[0+:SB_ENTRIES] & {SB_ENTRIES{write_count_two > 3'd0}}) |
+      (tail_oh[SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count_two > 3'd1}}) |
+      (tail_oh[2*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count_two > 3'd2}}) |
+      (tail_oh[3*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{write_count_two > 3'd3}});
+  wire [SB_ENTRIES-1:0] write_any = ({SB_ENTRIES{commit_one}} & write_one) |
+      ({SB_ENTRIES{commit_two}} & write_two);
+
+  wire [SB_IDX_W-1:0] tail_idx_one = index_add(sb_tail_idx, write_count_one);
+  wire [SB_IDX_W-1:0] tail_idx_two = index_add(sb_tail_idx, write_count_two);
 
   // drain
   wire lane0_fire = l1st0_valid & l1st0_ready;
@@ -385,13 +401,45 @@ module chl_sb (
   wire [SB_ENTRIES-1:0] drain_oh = (lane0_fire ? ENTRY_ONE << sb_head_idx : {SB_ENTRIES{1'b0}}) |
       (lane1_fire ? ENTRY_ONE << head_idx1 : {SB_ENTRIES{1'b0}});
 
-  wire [COUNT_W-1:0] count_next = sb_count + {{(COUNT_W - STEP_W) {1'b0}}, write_count} -
-      {{(COUNT_W - STEP_W) {1'b0}}, drain_count};
+  // count after each number of writes and drains
+  // The lane ready inputs arrive late as well and only select among counts and limit compares
+  // made ahead.
+  wire [3*COUNT_W-1:0] count_written = {
+    sb_count + {{(COUNT_W - STEP_W) {1'b0}}, write_count_two},
+    sb_count + {{(COUNT_W - STEP_W) {1'b0}}, write_count_one},
+    sb_count
+  };
+  wire [3*COUNT_W-1:0] count_drained;
+  wire [2:0] ready_drained;
+
+  genvar c;
+  generate
+    for (c = 0; c < 3; c = c + 1) begin : g_count
+      wire [COUNT_W-1:0] count = count_written[c*COUNT_W+:COUNT_W];
+      wire [COUNT_W-1:0] less_one = count - {{(COUNT_W - STEP_W) {1'b0}}, STEP_ONE};
+      wire [COUNT_W-1:0] less_two = count - {{(COUNT_W - STEP_W) {1'b0}}, STEP_TWO};
+      wire ready = count <= READY_LIMIT;
+      wire ready_one = less_one <= READY_LIMIT;
+      wire ready_two = less_two <= READY_LIMIT;
+
+      assign count_drained[c*COUNT_W+:COUNT_W] = drain_count == 3'd0 ? count :
+          drain_count == 3'd1 ? less_one : less_two;
+      assign ready_drained[c] = drain_count == 3'd0 ? ready : drain_count == 3'd1 ? ready_one :
+          ready_two;
+    end
+  endgenerate
+
+  wire [1:0] count_pick = commit_two ? 2'd2 : commit_one ? 2'd1 : 2'd0;
+  wire [COUNT_W-1:0] count_next = count_drained[count_pick*COUNT_W+:COUNT_W];
+  wire ready_next = ready_drained[count_pick];
 
   // coalescing
-  wire [SB_ENTRIES-1:0] merge_oh;
-  wire [SB_ENTRIES*DATA_W-1:0] merge_data;
-  wire [SB_ENTRIES*DW_BYTES-1:0] merge_mask;
+  wire [SB_ENTRIES-1:0] merge_one;
+  wire [SB_ENTRIES-1:0] merge_two;
+  wire [SB_ENTRIES*DATA_W-1:0] merge_data_one;
+  wire [SB_ENTRIES*DW_BYTES-1:0] merge_mask_one;
+  wire [SB_ENTRIES*DATA_W-1:0] merge_data_two;
+  wire [SB_ENTRIES*DW_BYTES-1:0] merge_mask_two;
 
   generate
     if (SB_COALESCE != 0) begin : g_coalesce
@@ -405,14 +453,14 @@ module chl_sb (
 
       // The four oldest entries take no merge, because the lanes load from them at the end of the
       // cycle and a lane payload must not change while it waits.
-      wire [SB_ENTRIES-1:0] near_head = (ENTRY_ONE << sb_head_idx) | (ENTRY_ONE << head_idx1) |
-          (ENTRY_ONE << head_idx2) | (ENTRY_ONE << head_idx3);
+      wire [SB_ENTRIES-1:0] near_head;
       wire [SB_ENTRIES-1:0] takes = sb_valid & sb_open & ~near_head &
           {SB_ENTRIES{~reg_coalesce_disable}};
 
       // an LR, SC, AMO or fence at the head closes every entry to merges
-      wire barrier1 = commit1 & ~head1_store;
-      wire barrier = (commit0 & ~head0_store) | barrier1;
+      wire barrier1 = ~head1_store;
+      wire barrier_one = ~head0_store;
+      wire barrier_two = ~head0_store | barrier1;
 
       // head 1 never merges past a barrier at head 0
       assign target_a = takes & same_a;
@@ -427,8 +475,9 @@ module chl_sb (
       wire d_is_b = head1_second[ENTRY_W-1-:DW_W] == head0_second[ENTRY_W-1-:DW_W];
       wire open_a = ~barrier1 & ~(alloc_c & c_is_a) & ~(alloc_d & d_is_a);
       wire open_b = ~barrier1 & ~(alloc_c & c_is_b) & ~(alloc_d & d_is_b);
-      wire [SB_ENTRIES-1:0] superseded = ({SB_ENTRIES{alloc_a}} & same_a) |
-          ({SB_ENTRIES{alloc_b}} & same_b) | ({SB_ENTRIES{alloc_c}} & same_c) |
+      wire [SB_ENTRIES-1:0] superseded_one = ({SB_ENTRIES{alloc_a}} & same_a) |
+          ({SB_ENTRIES{alloc_b}} & same_b);
+      wire [SB_ENTRIES-1:0] superseded_two = superseded_one | ({SB_ENTRIES{alloc_c}} & same_c) |
           ({SB_ENTRIES{alloc_d}} & same_d);
 
       reg [3:0] slot_open;
@@ -447,28 +496,45 @@ module chl_sb (
           (tail_oh[2*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{slot_open[2]}}) |
           (tail_oh[3*SB_ENTRIES+:SB_ENTRIES] & {SB_ENTRIES{slot_open[3]}});
 
+      // with head 0 alone no barrier follows, so every new entry stays open
+      wire [SB_ENTRIES-1:0] open_one = (sb_open & ~superseded_one & ~write_one &
+          {SB_ENTRIES{~barrier_one}}) | write_one;
+      wire [SB_ENTRIES-1:0] open_two = (sb_open & ~superseded_two & ~write_two &
+          {SB_ENTRIES{~barrier_two}}) | (written_open & write_two);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sb_open <= {SB_ENTRIES{1'b0}};
-        end else begin
-          sb_open <= (sb_open & ~superseded & ~write_any & {SB_ENTRIES{~barrier}}) |
-              (written_open & write_any);
+        end else if (commit_two) begin
+          sb_open <= open_two;
+        end else if (commit_one) begin
+          sb_open <= open_one;
         end
       end
 
       assign merge_first = ({SB_ENTRIES{part_a}} & target_a) | ({SB_ENTRIES{part_b}} & target_b);
       assign merge_second = ({SB_ENTRIES{part_c}} & target_c) | ({SB_ENTRIES{part_d}} & target_d);
-      assign merge_oh = merge_first | merge_second;
+      assign merge_one = merge_first;
+      assign merge_two = merge_first | merge_second;
 
       genvar entry;
       for (entry = 0; entry < SB_ENTRIES; entry = entry + 1) begin : g_merge
-        wire [DW_W-1:0] addr = sb_addr[entry*DW_W+:DW_W];
+        wire [ DW_W-1:0] addr = sb_addr[entry*DW_W+:DW_W];
+
+        // per-entry distance from the head keeps the head decode off the merge path
+        wire [SUM_W-1:0] index = entry;
+        wire [SUM_W-1:0] head = {{STEP_W{1'b0}}, sb_head_idx};
+        wire [SUM_W-1:0] distance = index >= head ? index - head : index + WRAP - head;
+        assign near_head[entry] = distance < 4;
+
         assign same_a[entry] = addr == head0_first[ENTRY_W-1-:DW_W];
         assign same_b[entry] = addr == head0_second[ENTRY_W-1-:DW_W];
         assign same_c[entry] = addr == head1_first[ENTRY_W-1-:DW_W];
         assign same_d[entry] = addr == head1_second[ENTRY_W-1-:DW_W];
 
         // bytes of head 1 go in last, as it is the younger store
+        wire [DATA_W-1:0] held_data = sb_data[entry*DATA_W+:DATA_W];
+        wire [DW_BYTES-1:0] held_mask = sb_mask[entry*DW_BYTES+:DW_BYTES];
         wire [DATA_W-1:0] older_data = target_a[entry] ? head0_first[DW_BYTES+:DATA_W] :
             head0_second[DW_BYTES+:DATA_W];
         wire [DATA_W-1:0] younger_data = target_c[entry] ? head1_first[DW_BYTES+:DATA_W] :
@@ -477,25 +543,29 @@ module chl_sb (
             head0_second[DW_BYTES-1:0]) & {DW_BYTES{merge_first[entry]}};
         wire [DW_BYTES-1:0] younger_mask = (target_c[entry] ? head1_first[DW_BYTES-1:0] :
             head1_second[DW_BYTES-1:0]) & {DW_BYTES{merge_second[entry]}};
-        wire [DATA_W-1:0] older_bits = byte_bits(older_mask & ~younger_mask);
+        wire [DATA_W-1:0] older_bits = byte_bits(older_mask);
         wire [DATA_W-1:0] younger_bits = byte_bits(younger_mask);
-        wire [DATA_W-1:0] kept_bits = byte_bits(~(older_mask | younger_mask));
+        wire [DATA_W-1:0] first_data = (held_data & ~older_bits) | (older_data & older_bits);
 
-        assign merge_data[entry*DATA_W+:DATA_W] = (sb_data[entry*DATA_W+:DATA_W] & kept_bits) |
-            (older_data & older_bits) | (younger_data & younger_bits);
-        assign merge_mask[entry*DW_BYTES+:DW_BYTES] = sb_mask[entry*DW_BYTES+:DW_BYTES] |
-            older_mask | younger_mask;
+        assign merge_data_one[entry*DATA_W+:DATA_W] = first_data;
+        assign merge_mask_one[entry*DW_BYTES+:DW_BYTES] = held_mask | older_mask;
+        assign merge_data_two[entry*DATA_W+:DATA_W] = (first_data & ~younger_bits) |
+            (younger_data & younger_bits);
+        assign merge_mask_two[entry*DW_BYTES+:DW_BYTES] = held_mask | older_mask | younger_mask;
       end
     end else begin : g_plain
       wire unused_disable = reg_coalesce_disable;
 
-      assign target_a   = {SB_ENTRIES{1'b0}};
-      assign target_b   = {SB_ENTRIES{1'b0}};
-      assign target_c   = {SB_ENTRIES{1'b0}};
-      assign target_d   = {SB_ENTRIES{1'b0}};
-      assign merge_oh   = {SB_ENTRIES{1'b0}};
-      assign merge_data = {SB_ENTRIES * DATA_W{1'b0}};
-      assign merge_mask = {SB_ENTRIES * DW_BYTES{1'b0}};
+      assign target_a = {SB_ENTRIES{1'b0}};
+      assign target_b = {SB_ENTRIES{1'b0}};
+      assign target_c = {SB_ENTRIES{1'b0}};
+      assign target_d = {SB_ENTRIES{1'b0}};
+      assign merge_one = {SB_ENTRIES{1'b0}};
+      assign merge_two = {SB_ENTRIES{1'b0}};
+      assign merge_data_one = {SB_ENTRIES * DATA_W{1'b0}};
+      assign merge_mask_one = {SB_ENTRIES * DW_BYTES{1'b0}};
+      assign merge_data_two = {SB_ENTRIES * DATA_W{1'b0}};
+      assign merge_mask_two = {SB_ENTRIES * DW_BYTES{1'b0}};
     end
   endgenerate
 
@@ -510,29 +580,54 @@ module chl_sb (
     end else begin
       sb_valid <= (sb_valid & ~drain_oh) | write_any;
       sb_head_idx <= index_add(sb_head_idx, drain_count);
-      sb_tail_idx <= index_add(sb_tail_idx, write_count);
+      if (commit_two) sb_tail_idx <= tail_idx_two;
+      else if (commit_one) sb_tail_idx <= tail_idx_one;
       sb_count <= count_next;
-      cm_ready <= count_next <= READY_LIMIT;
+      cm_ready <= ready_next;
     end
   end
 
   // entry payload
-  // A commit writes only free entries and merges only into valid ones, so the valid bit selects
-  // the source ahead of the late write and merge decisions.
+  // A commit writes only free entries and merges only into valid ones. The valid bit picks the
+  // source of each entry's data for one and for two retiring ops. The address changes only on a
+  // write and takes the write enables alone, which keeps its fan-out apart from the data.
+  localparam BYTES_W = DATA_W + DW_BYTES;
+
+  wire [SB_ENTRIES*DW_W-1:0] image_addr;
+  wire [SB_ENTRIES*BYTES_W-1:0] after_one;
+  wire [SB_ENTRIES*BYTES_W-1:0] after_two;
+  wire [SB_ENTRIES-1:0] change_one;
+  wire [SB_ENTRIES-1:0] change_two;
+
+  genvar p;
+  generate
+    for (p = 0; p < SB_ENTRIES; p = p + 1) begin : g_payload
+      wire [ENTRY_W-1:0] image = ({ENTRY_W{tail_oh[p]}} & slot_image[0+:ENTRY_W]) |
+          ({ENTRY_W{tail_oh[SB_ENTRIES+p]}} & slot_image[ENTRY_W+:ENTRY_W]) |
+          ({ENTRY_W{tail_oh[2*SB_ENTRIES+p]}} & slot_image[2*ENTRY_W+:ENTRY_W]) |
+          ({ENTRY_W{tail_oh[3*SB_ENTRIES+p]}} & slot_image[3*ENTRY_W+:ENTRY_W]);
+
+      assign image_addr[p*DW_W+:DW_W] = image[ENTRY_W-1-:DW_W];
+      assign after_one[p*BYTES_W+:BYTES_W] = sb_valid[p] ? {
+        merge_data_one[p*DATA_W+:DATA_W], merge_mask_one[p*DW_BYTES+:DW_BYTES]
+      } : image[BYTES_W-1:0];
+      assign after_two[p*BYTES_W+:BYTES_W] = sb_valid[p] ? {
+        merge_data_two[p*DATA_W+:DATA_W], merge_mask_two[p*DW_BYTES+:DW_BYTES]
+      } : image[BYTES_W-1:0];
+      assign change_one[p] = sb_valid[p] ? merge_one[p] : write_one[p];
+      assign change_two[p] = sb_valid[p] ? merge_two[p] : write_two[p];
+    end
+  endgenerate
+
   integer e;
   always @(posedge clk) begin
     for (e = 0; e < SB_ENTRIES; e = e + 1) begin
-      if (sb_valid[e]) begin
-        if (merge_oh[e]) begin
-          sb_data[e*DATA_W+:DATA_W] <= merge_data[e*DATA_W+:DATA_W];
-          sb_mask[e*DW_BYTES+:DW_BYTES] <= merge_mask[e*DW_BYTES+:DW_BYTES];
-        end
-      end else if (write_any[e]) begin
-        {sb_addr[e*DW_W+:DW_W], sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <=
-            ({ENTRY_W{tail_oh[e]}} & slot_image[0+:ENTRY_W]) |
-            ({ENTRY_W{tail_oh[SB_ENTRIES+e]}} & slot_image[ENTRY_W+:ENTRY_W]) |
-            ({ENTRY_W{tail_oh[2*SB_ENTRIES+e]}} & slot_image[2*ENTRY_W+:ENTRY_W]) |
-            ({ENTRY_W{tail_oh[3*SB_ENTRIES+e]}} & slot_image[3*ENTRY_W+:ENTRY_W]);
+      if (write_any[e]) sb_addr[e*DW_W+:DW_W] <= image_addr[e*DW_W+:DW_W];
+
+      if (commit_two & change_two[e]) begin
+        {sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <= after_two[e*BYTES_W+:BYTES_W];
+      end else if (commit_one & change_one[e]) begin
+        {sb_data[e*DATA_W+:DATA_W], sb_mask[e*DW_BYTES+:DW_BYTES]} <= after_one[e*BYTES_W+:BYTES_W];
       end
     end
   end
