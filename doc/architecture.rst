@@ -273,9 +273,9 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
    * - tail rollback
      - ``fl_rob``, LQ tail register
      - +577 ps
-   * - commit into the store buffer (worst of the design)
-     - ``cm_valid``, store buffer mask register
-     - -154 ps
+   * - commit into the store buffer
+     - head 0 image register, store buffer mask register
+     - +162 ps
    * - predictor
      - every path from a predictor register
      - +755 ps
@@ -286,7 +286,9 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - ``fl_valid``, SQ entry address-ready bit
      - +274 ps
 
-The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. The commit path missed nothing in an earlier run of the same store buffer logic, which met the clock with 64 ps to spare, and the tail rollback had 319 ps there.
+The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. In an earlier run the tail rollback had 319 ps.
+
+The store buffer prepares every commit from registered state. For one and for two retiring ops it forms the write enables of the entries, the merged data and mask of each entry, the tail index and the entry count, and ``cm_valid`` with ``cm_sq_cnt`` only selects among them at the registers. The store lane ready inputs select in the same way among the counts after zero, one and two drains and their compares with the ready limit. The merge compares read the registered head images, and each entry finds from its own distance to the head whether it is one of the four oldest, which take no merge. The store buffer figure in the table comes from a ``make synth`` run of this logic, in which no store buffer path fails and the commit ports are not on the worst store buffer path.
 
 The SQ completion pick reads the entries at or above the head from a mask register. The mask is written in the cycle before with the head advanced by the commits of that cycle, so the head decode is not on the path into the completion registers. The store address port forms the last byte and the alignment of the access for every size from the address alone, and the size read from the entry only selects among them. ``make synth`` reports the worst paths into and out of the SQ as the ``sq_in`` and ``sq_out`` paths.
 
