@@ -348,7 +348,6 @@ module chl_sb (
   wire [STEP_W-1:0] write_count_two = write_count_one + {2'b00, alloc_c} + {2'b00, alloc_d};
   wire [1:0] offset_b = {1'b0, alloc_a};
   wire [1:0] offset_c = offset_b + {1'b0, alloc_b};
-  wire [1:0] offset_d = offset_c + {1'b0, alloc_c};
 
   // new entries in consecutive slots from the tail
   // Head 0 fills the first slots, and the same images serve one retiring op or two. Head 0 is
@@ -429,9 +428,9 @@ module chl_sb (
     end
   endgenerate
 
-  wire [1:0] count_pick = commit_two ? 2'd2 : commit_one ? 2'd1 : 2'd0;
-  wire [COUNT_W-1:0] count_next = count_drained[count_pick*COUNT_W+:COUNT_W];
-  wire ready_next = ready_drained[count_pick];
+  wire [COUNT_W-1:0] count_next = commit_two ? count_drained[2*COUNT_W+:COUNT_W] :
+      commit_one ? count_drained[COUNT_W+:COUNT_W] : count_drained[0+:COUNT_W];
+  wire ready_next = commit_two ? ready_drained[2] : commit_one ? ready_drained[1] : ready_drained[0];
 
   // coalescing
   wire [SB_ENTRIES-1:0] merge_one;
@@ -475,6 +474,7 @@ module chl_sb (
       wire d_is_b = head1_second[ENTRY_W-1-:DW_W] == head0_second[ENTRY_W-1-:DW_W];
       wire open_a = ~barrier1 & ~(alloc_c & c_is_a) & ~(alloc_d & d_is_a);
       wire open_b = ~barrier1 & ~(alloc_c & c_is_b) & ~(alloc_d & d_is_b);
+      wire [1:0] offset_d = offset_c + {1'b0, alloc_c};
       wire [SB_ENTRIES-1:0] superseded_one = ({SB_ENTRIES{alloc_a}} & same_a) |
           ({SB_ENTRIES{alloc_b}} & same_b);
       wire [SB_ENTRIES-1:0] superseded_two = superseded_one | ({SB_ENTRIES{alloc_c}} & same_c) |
