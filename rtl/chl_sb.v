@@ -442,7 +442,7 @@ module chl_sb (
 
   generate
     if (SB_COALESCE != 0) begin : g_coalesce
-      reg [SB_ENTRIES-1:0] sb_open;
+      reg  [SB_ENTRIES-1:0] sb_open;
       wire [SB_ENTRIES-1:0] same_a;
       wire [SB_ENTRIES-1:0] same_b;
       wire [SB_ENTRIES-1:0] same_c;
@@ -451,8 +451,23 @@ module chl_sb (
       wire [SB_ENTRIES-1:0] merge_second;
 
       // The four oldest entries take no merge, because the lanes load from them at the end of the
-      // cycle and a lane payload must not change while it waits.
-      wire [SB_ENTRIES-1:0] near_head;
+      // cycle and a lane payload must not change while it waits. The mask is kept in a register
+      // that rotates with the head, which keeps the head decode off the merge path.
+      localparam [SB_ENTRIES-1:0] NEAR_RESET = 4'b1111;
+      reg [SB_ENTRIES-1:0] near_head;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          near_head <= NEAR_RESET;
+        end else begin
+          case (drain_count)
+            3'd0: near_head <= near_head;
+            3'd1: near_head <= {near_head[SB_ENTRIES-2:0], near_head[SB_ENTRIES-1]};
+            default: near_head <= {near_head[SB_ENTRIES-3:0], near_head[SB_ENTRIES-1-:2]};
+          endcase
+        end
+      end
+
       wire [SB_ENTRIES-1:0] takes = sb_valid & sb_open & ~near_head &
           {SB_ENTRIES{~reg_coalesce_disable}};
 
@@ -519,13 +534,7 @@ module chl_sb (
 
       genvar entry;
       for (entry = 0; entry < SB_ENTRIES; entry = entry + 1) begin : g_merge
-        wire [ DW_W-1:0] addr = sb_addr[entry*DW_W+:DW_W];
-
-        // per-entry distance from the head keeps the head decode off the merge path
-        wire [SUM_W-1:0] index = entry;
-        wire [SUM_W-1:0] head = {{STEP_W{1'b0}}, sb_head_idx};
-        wire [SUM_W-1:0] distance = index >= head ? index - head : index + WRAP - head;
-        assign near_head[entry] = distance < 4;
+        wire [DW_W-1:0] addr = sb_addr[entry*DW_W+:DW_W];
 
         assign same_a[entry] = addr == head0_first[ENTRY_W-1-:DW_W];
         assign same_b[entry] = addr == head0_second[ENTRY_W-1-:DW_W];

@@ -425,20 +425,26 @@ module sb_order (
 
   // buffer state against the expected entries
   wire [SB_ENTRIES-1:0] open_bits;
+  wire [SB_ENTRIES-1:0] near_bits;
   generate
     if (SB_COALESCE != 0) begin : g_open
       assign open_bits = u_sb.g_coalesce.sb_open;
+      assign near_bits = u_sb.g_coalesce.near_head;
     end else begin : g_closed
       assign open_bits = {SB_ENTRIES{1'b0}};
+      assign near_bits = {SB_ENTRIES{1'b0}};
     end
   endgenerate
 
   reg entries_match;
   reg open_match;
+  reg near_match;
   always @(*) begin
     entries_match = 1'b1;
     open_match = 1'b1;
+    near_match = 1'b1;
     for (int i = 0; i < SB_ENTRIES; i++) begin
+      if (near_bits[i] != (age[i] < 4)) near_match = 1'b0;
       if (expect_valid[i]) begin
         if (masked({u_sb.sb_addr[i*DW_W+:DW_W], u_sb.sb_data[i*DATA_W+:DATA_W],
                     u_sb.sb_mask[i*DW_BYTES+:DW_BYTES]}) !=
@@ -482,7 +488,7 @@ module sb_order (
       assert (expect_head < ENTRIES);
       assert (u_sb.sb_tail_idx == ring(int'(expect_head) + int'(expect_count)));
       assert (entries_match);
-      if (SB_COALESCE != 0) assert (open_match);
+      if (SB_COALESCE != 0) assert (open_match && near_match);
       assert (!l1st0_valid || lane0_image == expect0);
       assert (!l1st1_valid || lane1_image == expect1);
       assert (u_sb.window_base == retired_last && retired_last <= 2'd2 && awake <= 2'd2);
