@@ -453,7 +453,7 @@ module chl_sb (
       // The four oldest entries take no merge, because the lanes load from them at the end of the
       // cycle and a lane payload must not change while it waits. The mask is kept in a register
       // that rotates with the head, which keeps the head decode off the merge path.
-      localparam [SB_ENTRIES-1:0] NEAR_RESET = 4'b1111;
+      localparam [SB_ENTRIES-1:0] NEAR_RESET = {{(SB_ENTRIES - 4) {1'b0}}, 4'b1111};
       reg [SB_ENTRIES-1:0] near_head;
 
       always @(posedge clk or negedge rst_n) begin
