@@ -274,8 +274,8 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - ``fl_rob``, LQ tail register
      - +457 ps
    * - commit into the store buffer
-     - store buffer head index, store buffer data register
-     - -21 ps
+     - store buffer head image register, store buffer mask register
+     - +100 ps
    * - predictor
      - every path from a predictor register
      - +755 ps
@@ -288,7 +288,7 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
 
 The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. In an earlier run the tail rollback had 319 ps.
 
-The store buffer prepares every commit from registered state. For one and for two retiring ops it forms the write enables of the entries, the merged data and mask of each entry, the tail index and the entry count, and ``cm_valid`` with ``cm_sq_cnt`` only selects among them at the registers. The store lane ready inputs select in the same way among the counts after zero, one and two drains and their compares with the ready limit. The merge compares read the registered head images, and each entry finds from its own distance to the head whether it is one of the four oldest, which take no merge. The store buffer figure in the table comes from a ``make synth`` run of this logic. In that run the commit ports are not on the worst store buffer path, and the paths that miss the clock start at the head index register. A run of the same logic written with indexed count selects left at least 162 ps on every store buffer path, the least from a head image register into a mask register. The store buffer paths therefore still move by about 180 ps from run to run and are not settled below that margin.
+The store buffer prepares every commit from registered state. For one and for two retiring ops it forms the write enables of the entries, the merged data and mask of each entry, the tail index and the entry count, and ``cm_valid`` with ``cm_sq_cnt`` only selects among them at the registers. The store lane ready inputs select in the same way among the counts after zero, one and two drains and their compares with the ready limit. The merge compares read the registered head images. The four oldest entries take no merge, and they are marked in a register that rotates with the head by the number of drains, so the head index is not decoded on the merge path. The store buffer figure in the table comes from a ``make synth`` run of this logic. Its latest path runs from a head image register through the merge compares, the allocation of new entries and the write enable of an entry into a mask register, and the commit ports are not on it. The head image registers drive every entry's compare unbuffered, which is where most of the remaining delay lies.
 
 The SQ completion pick reads the entries at or above the head from a mask register. The mask is written in the cycle before with the head advanced by the commits of that cycle, so the head decode is not on the path into the completion registers. Because the commits are always the oldest entries, the next mask is the present one with the committed entries cleared. A commit of the last entry wraps the head, and the mask is then set again except for entry 0 when it commits in the same cycle. Neither the head decode nor the commit count is on the path into the mask register. The store address port forms the last byte and the alignment of the access for every size from the address alone, and the size read from the entry only selects among them. ``make synth`` reports the worst paths into and out of the SQ as the ``sq_in`` and ``sq_out`` paths.
 
