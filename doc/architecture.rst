@@ -247,55 +247,60 @@ A flush kills every LQ and SQ entry at or younger than the flush position. The L
 Timing
 ------
 
-At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the violation pick, and the tail rollback after a flush. ``make synth`` at full size reports these worst paths, in static timing with ideal clocks and a 50 ps setup margin:
+At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the violation pick, the tail rollback after a flush and the commit into the store buffer. ``make synth`` at full size prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair:
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - From, to
+   * - Group
+     - Latest path
+     - Cells
      - Slack
-   * - S1 search and select
-     - S1 byte range register of a load pipe, S2 one-hot select register
-     - +408 ps
-   * - reissue pick
-     - LQ wait argument, S0 valid register of a reissue
-     - +581 ps
-   * - wake-up into the LQ state
-     - ``sd_valid``, LQ entry state
-     - +382 ps
-   * - fill into the LQ state
-     - ``l1fill_tag``, LQ entry state
-     - +341 ps
-   * - flush request
-     - ``fl_rob``, flush request cause register
-     - +280 ps
-   * - tail rollback
-     - ``fl_rob``, LQ tail register
-     - +457 ps
-   * - commit into the store buffer
+   * - commit into the store buffer (worst of the design)
      - store buffer head image register, store buffer mask register
+     - 31
      - +100 ps
-   * - predictor
-     - every path from a predictor register
-     - +755 ps
-   * - SQ completion pick
-     - SQ entry op, second completion register
-     - +301 ps
    * - into the SQ
      - ``sa_idx``, SQ entry end byte
-     - +290 ps
+     - 26
+     - +236 ps
+   * - flush request
+     - S3 half register of a load pipe, flush request cause register
+     - 28
+     - +312 ps
+   * - SQ completion pick
+     - SQ entry op, second completion register
+     - 32
+     - +342 ps
+   * - wake-up and fill into the LQ state
+     - ``sd_valid``, LQ entry state
+     - 26
+     - +399 ps
+   * - S1 search and select
+     - S1 byte range register of a load pipe, S2 one-hot select register
+     - 28
+     - +411 ps
+   * - tail rollback
+     - ``fl_rob``, LQ tail register
+     - 20
+     - +522 ps
+   * - reissue pick
+     - LQ wait argument, S0 valid register of a reissue
+     - 33
+     - +547 ps
+   * - predictor
+     - every path from a predictor register
+     - 24
+     - +902 ps
 
-The design has 380,414 cells, 47,631 of them flops, and no latch. The synthesis estimate of the layout, which buffers the large fan-outs that the static figures above leave unbuffered, meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. In an earlier run the tail rollback had 319 ps.
+No endpoint fails. The design has 376,434 cells, 47,776 of them flops, and no latch. The synthesis estimate of the layout buffers the large fan-outs that the static figures leave unbuffered and adds the clock tree. It meets the clock with 9 ps to spare between registers, on a path from the second-pass flag of load pipe 1 back into itself through two inverters that drive 99 and 109 loads, with 146 ps from the inputs (``fl_valid`` into the forward state of an LQ entry) and 770 ps into the outputs.
 
-The store buffer prepares every commit from registered state. For one and for two retiring ops it forms the write enables of the entries, the merged data and mask of each entry, the tail index and the entry count, and ``cm_valid`` with ``cm_sq_cnt`` only selects among them at the registers. The store lane ready inputs select in the same way among the counts after zero, one and two drains and their compares with the ready limit. The merge compares read the registered head images. The four oldest entries take no merge, and they are marked in a register that rotates with the head by the number of drains, so the head index is not decoded on the merge path. The store buffer figure in the table comes from a ``make synth`` run of this logic. Its latest path runs from a head image register through the merge compares, the allocation of new entries and the write enable of an entry into a mask register, and the commit ports are not on it. The head image registers drive every entry's compare unbuffered, which is where most of the remaining delay lies.
+Synthesis gives the same result for the same RTL, but an edit of one unit moves paths in others by up to about 300 ps. With the store buffer as it is, a change of the SQ completion request alone took the store buffer commit from +100 ps to -234 ps and the SQ head mask, reached from ``cm_valid``, to -180 ps. A slack below about 300 ps is therefore not settled until the layout of the full size, which has not been made.
 
-The SQ completion pick reads the entries at or above the head from a mask register. The mask is written in the cycle before with the head advanced by the commits of that cycle, so the head decode is not on the path into the completion registers. Because the commits are always the oldest entries, the next mask is the present one with the committed entries cleared. A commit of the last entry wraps the head, and the mask is then set again except for entry 0 when it commits in the same cycle. Neither the head decode nor the commit count is on the path into the mask register. The store address port forms the last byte and the alignment of the access for every size from the address alone, and the size read from the entry only selects among them. ``make synth`` reports the worst paths into and out of the SQ as the ``sq_in`` and ``sq_out`` paths.
+The store buffer prepares every commit from registered state. For one and for two retiring ops it forms the write enables of the entries, the merged data and mask of each entry, the tail index and the entry count, and ``cm_valid`` with ``cm_sq_cnt`` only selects among them at the registers. The store lane ready inputs select in the same way among the counts after zero, one and two drains and their compares with the ready limit. The merge compares read the registered head images. The four oldest entries take no merge, and they are marked in a register that rotates with the head by the number of drains, so the head index is not decoded on the merge path. The latest path runs from a head image register through the merge compares, the allocation of new entries and the write enable of an entry into a mask register. The head image registers drive every entry's compare unbuffered, which is where most of the remaining delay lies.
+
+The SQ completion pick reads the entries at or above the head from a mask register. Because the commits are always the oldest entries, the next mask is the present one with the committed entries cleared. A commit of the last entry wraps the head, and the mask is then set again except for entry 0 when it commits in the same cycle. Neither the head decode nor the commit count is on the path into the mask register or into the completion registers. The store address port forms the last byte and the alignment of the access for every size from the address alone, and the size read from the entry only selects among them.
 
 The link bit of an LQ entry is registered from the entry's held mask row, so the snapshot mask written at allocation does not reach its 64:1 select. A row allocated in the cycle before has no wait yet, and its link bit is stale for that cycle only. The SQ ops that commit in a cycle are cleared from the mask rows a cycle later, on the read side of the rows and of the link bits, and the allocation unit builds each snapshot from the SQ head of the cycle, so the commit reaches no row write. The LQ decodes its entry writes without the kill and the commit, which the state update applies last. The allocation unit takes the first killed entry of the LQ and of the SQ where the kill vector rises, or the head when a full queue is killed, because the killed entries are always the young end of a queue. The checker of the allocation unit asserts this shape of both kill vectors.
 
-The tail rollback figure in the table comes from the ``make synth`` run after these changes. In that run every endpoint of the LQ and the allocation unit has at least 229 ps to spare in static timing. The link bits have 487 ps, the mask rows 300 ps, the LQ entries reached from ``fl_valid`` and ``fl_rob`` 369 ps and the SQ tail 367 ps. The reissue pick now starts at the registered commit vector of the LQ and has 427 ps. The estimate of the layout leaves 64 ps on the paths of these two units, from ``fl_valid`` into the forward state of an LQ entry.
-
-The figures of the tail rollback, the SQ completion pick and the paths into the SQ come from a later ``make synth`` run, after the SQ tail and the SQ head mask took the forms above. The tail rollback of the SQ had 39 ps before that change and the SQ head mask 142 ps, from ``fl_rob`` and ``cm_valid``. In the later run the worst rollback path ends at the LQ tail with 457 ps, so the SQ tail has at least as much, and every endpoint in the SQ, the head mask included, has at least 290 ps.
-
-The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder. Paths that a change of the RTL does not touch can move by up to about 190 ps from one run to the next, so a slack below that is not settled until layout.
+The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder.
