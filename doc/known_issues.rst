@@ -42,9 +42,7 @@ Checks not run yet
    * - Check
      - State
    * - layout, equivalence of the routed netlist and the gate-level run (``make pnr``)
-     - run outside CI, on the layout build only (reduced queues, full predictor table). The full design, about 398,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks. It passes on the synthesized netlist of the current RTL
-   * - equivalence of the routed netlist
-     - not proved yet. No layout that routes without violations has reached the check. The same job on the synthesized netlist of the layout build of the current RTL ends with exit status 0, with the four macros compared at their pins
+     - run outside CI, on the layout build only (reduced queues, full predictor table in four register-file macros). The full design, about 376,000 cells, is not laid out. The gate-level run leaves out the bound checkers, because they name internal signals that the netlist lacks
    * - the protocol models (``make model``)
      - run outside CI, as the models' own target
 
@@ -56,9 +54,5 @@ Targets
 
    * - Target
      - State
-   * - layout without router violations
-     - missed. The best layout, of the RTL before the reduced SQ head port and the predictor read in S0, with the macros placed by the flow's own placer, routes every net and leaves 6 violations on M4 at one pin of a predictor macro. The current RTL has been laid out twice and leaves more. With the macros in one column at the right edge of the core and their pins on the M4 and M5 tracks (``syn/pnr/macros.tcl``, the committed setting), the router stops with 1,311 violations after five rounds and unrouted nets. With the flow's own macro placement it ends with 349 violations after four rounds, and the final report refuses the parasitics because of 47 shorts. In every case the violations lie at the pins of the register-file macros, so the pin access of the macros, not congestion of the cells, is what the next attempt must solve
-   * - 400 MHz at the ASAP7 slow corner, layout build
-     - met after layout, in the layout with the 6 router violations, whose RTL came before the reduced SQ head port and the predictor read in S0. The worst slack is +392 ps for setup and +55 ps for hold at WC, and +1,216 ps and +20 ps at BC, with extracted wires and a propagated clock. The current RTL has not been laid out. Its synthesis at the layout size (``make pnr``, synthesis step) meets the clock in static timing with 217 ps to spare after a 50 ps setup margin, and its estimate of the layout with 137 ps, in 68,748 cells
-   * - 400 MHz at the ASAP7 slow corner, full size
-     - missed in static timing before repair. ``make synth`` of the current RTL at full size gives a worst slack of -154 ps after a 50 ps setup margin, with 1,023 failing endpoints. All but one are the store buffer entries, reached from ``cm_valid`` through the commit allocation, whose logic has not changed since the run that met with 43 ps to spare, so the synthesis result moves this much between runs. The estimate of the layout meets the clock with 10 ps to spare, and its latest path runs from ``dp_sq1_rob`` into the link bits of the LQ entries. The set compare of S1, which was on the latest path of the earlier estimate, now starts from registers of the predictor, and every path from those has at least 755 ps to spare in static timing. The full size has not been laid out, and the commit path has not been restructured
+   * - 400 MHz at the ASAP7 slow corner, full size, with room for the layout
+     - met in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of +100 ps after the 50 ps setup margin, with no failing endpoint, and the estimate of the layout meets the clock with 9 ps to spare. The aim of about 150 ps on every path, so that edits of other units cannot push a path past the clock, is missed on one group after two restructurings of the store buffer commit: its latest path, from a head image register through the merge compares into a mask register, has +100 ps. Every other group has at least 236 ps. An edit of one unit has been seen to move the store buffer commit by 334 ps, so the full size can miss the clock again after a change elsewhere until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse

@@ -100,12 +100,13 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,125 and 1,095 in the two simulators (a replaced request counts for both loads) | `make test`, `mdp_loop` |
 | line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,116 of 1,116 line points) and 100% of branches (434 of 434), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
-| clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +392 ps and hold slack +55 ps, in a layout of earlier RTL that has 6 router violations left (see the known issues) | `make pnr` |
-| clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,216 ps and hold slack +20 ps, in the same layout | `make pnr` |
-| router violations and unrouted nets, layout build | 0 and 0 | 6 and 0 (of 89,142 nets) in the layout of earlier RTL; 349 and 1,311 violations in the two layouts of the current RTL, which do not finish (see the known issues) | `make pnr` |
-| cells and area, layout build | | 90,790 cells and 4 macros, 12,683 um2 in a core of 21,621 um2, 19 minutes of layout on 4 threads | `make pnr` |
+| clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +299 ps and hold slack +59 ps, with extracted wires and a propagated clock | `make pnr` |
+| clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,151 ps and hold slack +25 ps | `make pnr` |
+| router violations and unrouted nets, layout build | 0 and 0 | 0 and 0 (of 85,945 signal nets) | `make pnr` |
+| routed netlist of the layout build against its RTL | equal | proved equal (exit status 0), with the four macros compared at their pins | `make pnr` |
+| cells and area, layout build | | 87,800 cells and 4 macros, 12,397 um2 (1,124 um2 of macros) in a core of 21,590 um2, 8 minutes of layout steps on 3 threads, 11.5 minutes for the whole of `make pnr` | `make pnr` |
 | valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (325 cycles), which passes | `make pnr`, `smoke` |
-| clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing by 154 ps before repair (1,023 endpoints, all but one on the commit path from `cm_valid` into the store buffer entries, whose logic did not change since a run that met with 43 ps), met with 10 ps to spare in the synthesis estimate of the layout, not measured after layout | `make synth` |
+| clock, full size, ASAP7 slow corner | 400 MHz | met in static timing before repair with +100 ps after the 50 ps setup margin and no failing endpoint, and by 9 ps in the synthesis estimate of the layout; not measured after layout (see the known issues) | `make synth` |
 
 ## Release
 
