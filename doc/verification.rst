@@ -890,8 +890,8 @@ The figures below were measured by ``make coverage`` over the Verilator runs of 
      - 252 of 252
      - 85 of 85
    * - ``chl_lq.v``
-     - 164 of 164
-     - 87 of 87
+     - 172 of 172
+     - 89 of 89
    * - ``chl_mdp.v``
      - 156 of 156
      - 77 of 77
@@ -908,11 +908,11 @@ The figures below were measured by ``make coverage`` over the Verilator runs of 
      - 60 of 60
      - 19 of 19
    * - ``chl_sb.v``
-     - 124 of 124
-     - 28 of 28
+     - 151 of 151
+     - 62 of 62
    * - ``chl_sq.v``
-     - 128 of 128
-     - 43 of 43
+     - 141 of 141
+     - 51 of 51
    * - ``chl_sq_search.v``
      - 28 of 28
      - 2 of 2
@@ -923,8 +923,8 @@ The figures below were measured by ``make coverage`` over the Verilator runs of 
      - no points (wires and instances only)
      - no points
    * - ``rtl/`` as a whole
-     - 1,116 of 1,116 (100%)
-     - 434 of 434 (100%)
+     - 1,164 of 1,164 (100%)
+     - 478 of 478 (100%)
 
 Every one of the 63 cover points was hit. The fewest hits were those of ``c_data_wakes_three`` (3, in 3 runs), ``c_sc_remote_write`` (6, in 1 run), ``c_late_candidate_raised`` (6, in 4 runs), ``atomic_error_answer`` (8, in 4 runs) and ``flush_with_atomic_held`` (10, in 4 runs). The target writes the hits of every point and the runs that reached it to ``build/coverage/cover_points.txt``.
 

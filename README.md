@@ -98,8 +98,8 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | flush request after a store address resolves past a performed younger load | 3 cycles | 3 cycles | `make test`, `latency_flush_request` |
 | two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
-| violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,125 and 1,095 in the two simulators (a replaced request counts for both loads) | `make test`, `mdp_loop` |
-| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,116 of 1,116 line points) and 100% of branches (434 of 434), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
+| violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,114.5 in both simulators, 2,229 over 2,000 iterations (a replaced request counts for both loads) | `make test`, `mdp_loop` |
+| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,164 of 1,164 line points) and 100% of branches (478 of 478), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
 | clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +299 ps and hold slack +59 ps, with extracted wires and a propagated clock | `make pnr` |
 | clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,151 ps and hold slack +25 ps | `make pnr` |
 | router violations and unrouted nets, layout build | 0 and 0 | 0 and 0 (of 85,945 signal nets) | `make pnr` |
