@@ -65,7 +65,7 @@ Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and th
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone with an empty HOME took 24 minutes 53 seconds on eight cores, with 133 minutes of processor time: lint 59 s, test 1,070 s, elab 1 s, coverage 10 s, formal 313 s and mutants 35 s. The same run held to two cores of the machine (`taskset -c 0,1`, so `nproc` gives 2) took 59 minutes 45 seconds: lint 54 s, test 3,026 s, elab 2 s, coverage 12 s, formal 343 s and mutants 143 s.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone with an empty HOME took 25 minutes 37 seconds on eight cores, with 132 minutes of processor time: lint 63 s, test 1,107 s, elab 1 s, coverage 12 s, formal 301 s and mutants 46 s. For its first 12 minutes a `make pnr` on three threads shared the machine. A run held to two cores of the machine (`taskset -c 0,1`, so `nproc` gives 2) took 59 minutes 45 seconds, with lint 54 s, test 3,026 s, elab 2 s, coverage 12 s, formal 343 s and mutants 143 s. That run was of the previous version, which had six fewer test lines and the earlier forms of the restructured timing paths.
 
 | Target | What it runs |
 |---|---|
@@ -110,7 +110,9 @@ The latency and throughput figures are printed by the tests of `make test` with 
 
 ## Release
 
-The block is not released as 1.0. A release needs lint, test, elab, coverage, formal, mutants and `make pnr` to pass with no data corruption or hang among the known issues. What is missing is listed in [the known issues](doc/known_issues.rst): the layout build still has router violations and no layout of the current RTL, the routed netlist has not been checked for equivalence, and the full-size synthesis misses the clock in static timing before repair.
+This is release 1.0. It passes lint, test, elab, coverage, formal and mutants, the six targets of CI, and every step of `make pnr`: layout with every net routed, no router violation and no negative setup or hold slack at the WC and BC corners, the routed netlist proved equal to its RTL, and `smoke` on the synthesized netlist. No known issue is a data corruption or a hang. The figures of the release are those of the measured results above, each with the make target that measured it.
+
+The layout build that `make pnr` lays out has 16 LQ entries, 8 SQ entries, 4 store buffer entries and the full 1,024-entry predictor table in four register-file macros. The full size (96 LQ, 64 SQ and 16 store buffer entries) is synthesized and timed by `make synth` and is not laid out.
 
 ## Tools
 
