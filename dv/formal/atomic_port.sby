@@ -13,4 +13,5 @@ prep -top atomic_port
 atomic_port.sv
 ../../rtl/chl_atomic.v
 ../../rtl/include/chl_defs.vh
+../../rtl/include/chl_mem.vh
 ../../rtl/include/chl_age.vh

@@ -15,4 +15,5 @@ lq_harness.vh
 lq_inputs.vh
 ../../rtl/chl_lq.v
 ../../rtl/include/chl_defs.vh
+../../rtl/include/chl_mem.vh
 ../../rtl/include/chl_age.vh

@@ -17,4 +17,5 @@ mutant_copy.sh
 ../mutants/mutants.tsv
 ../../rtl/chl_lq.v
 ../../rtl/include/chl_defs.vh
+../../rtl/include/chl_mem.vh
 ../../rtl/include/chl_age.vh

@@ -14,4 +14,5 @@ replay_m15_equiv.sv
 ../../rtl/chl_replay.v
 ../../rtl/chl_pick_oldest.v
 ../../rtl/include/chl_defs.vh
+../../rtl/include/chl_mem.vh
 ../../rtl/include/chl_age.vh

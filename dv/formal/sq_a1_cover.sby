@@ -15,4 +15,5 @@ sq_a1.sv
 ../../rtl/chl_sq_search.v
 ../../rtl/chl_pick_oldest.v
 ../../rtl/include/chl_defs.vh
+../../rtl/include/chl_mem.vh
 ../../rtl/include/chl_age.vh

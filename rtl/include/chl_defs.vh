@@ -1,19 +1,10 @@
+`include "chl_mem.vh"
+
 // widths fixed by the core
 localparam ROB_IDX_W = 8;
 localparam ROB_POS_W = ROB_IDX_W + 1;
-localparam PA_W = 56;
-localparam LINE_OFF_W = 6;
-localparam LINE_W = PA_W - LINE_OFF_W;
-localparam DW_OFF_W = 3;
-localparam DW_W = PA_W - DW_OFF_W;
-localparam DW_IN_LINE_W = LINE_OFF_W - DW_OFF_W;
-localparam PAGE_OFF_W = 12;
-localparam PPN_W = PA_W - PAGE_OFF_W;
-localparam DATA_W = 64;
-localparam DW_BYTES = 8;
 localparam PC_W = 64;
 localparam CAUSE_W = 5;
-localparam MSHR_TAG_W = 4;
 localparam CNT2_W = 2;
 
 // SQ entries from the head registered for commit staging
@@ -30,13 +21,6 @@ localparam MDP_IDX_W = $clog2(MDP_ENTRIES);
 localparam WAIT_ARG_W = (SQ_IDX_W > MSHR_TAG_W) ?
     ((SQ_IDX_W > SB_IDX_W) ? SQ_IDX_W : SB_IDX_W) :
     ((MSHR_TAG_W > SB_IDX_W) ? MSHR_TAG_W : SB_IDX_W);
-
-// access size
-localparam SIZE_W = 2;
-localparam SIZE_BYTE = 2'd0;
-localparam SIZE_HALF = 2'd1;
-localparam SIZE_WORD = 2'd2;
-localparam SIZE_DOUBLE = 2'd3;
 
 // op kinds
 localparam KIND_W = 3;
@@ -61,18 +45,6 @@ localparam OP_SUCC_R_BIT = 10;
 localparam OP_SUCC_W_BIT = 11;
 localparam OP_AMO_LSB = 12;
 
-// amo functions
-localparam AMO_FN_W = 4;
-localparam AMO_SWAP = 4'd0;
-localparam AMO_ADD = 4'd1;
-localparam AMO_XOR = 4'd2;
-localparam AMO_AND = 4'd3;
-localparam AMO_OR = 4'd4;
-localparam AMO_MIN = 4'd5;
-localparam AMO_MAX = 4'd6;
-localparam AMO_MINU = 4'd7;
-localparam AMO_MAXU = 4'd8;
-
 // exception causes
 localparam CAUSE_LOAD_MISALIGNED = 5'd4;
 localparam CAUSE_LOAD_ACCESS = 5'd5;
@@ -80,23 +52,6 @@ localparam CAUSE_STORE_MISALIGNED = 5'd6;
 localparam CAUSE_STORE_ACCESS = 5'd7;
 localparam CAUSE_LOAD_PAGE = 5'd13;
 localparam CAUSE_STORE_PAGE = 5'd15;
-
-// l1d load response status
-localparam L1_STATUS_W = 2;
-localparam L1_HIT = 2'd0;
-localparam L1_MISS = 2'd1;
-localparam L1_MISS_NO_MSHR = 2'd2;
-localparam L1_ERROR = 2'd3;
-
-// l1d atomic request kinds
-localparam ATOM_KIND_W = 2;
-localparam ATOM_LR = 2'd0;
-localparam ATOM_SC = 2'd1;
-localparam ATOM_AMO = 2'd2;
-
-// coherence request kinds
-localparam COH_INVALIDATE = 1'b0;
-localparam COH_EVICT = 1'b1;
 
 // flush request causes
 localparam FLUSH_CAUSE_W = 2;
@@ -116,8 +71,6 @@ localparam WAIT_ANY_FILL = 3'd6;
 localparam WAIT_PRED = 3'd7;
 
 // register block
-localparam REG_ADDR_W = 8;
-localparam REG_DATA_W = 32;
 localparam REG_CTRL = 8'h00;
 localparam REG_MDP_CLEAR = 8'h04;
 localparam REG_BUILD = 8'h08;

@@ -2,6 +2,8 @@
 
 // every unit includes the whole constant set and uses part of it
 lint_off -rule UNUSEDPARAM -file "*/include/chl_defs.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*/include/chl_mem.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*/include/chl_l1d_defs.vh" -match "*"
 
 // both kinds of coherence request mark the same way
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lq.v" -match "*'coh_*"
