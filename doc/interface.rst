@@ -848,3 +848,509 @@ Register map
      - replays waiting for the address of a predicted store
 
 Counters are 32 bits and wrap. An event in cycle N (up to two of one kind) is added at the end of cycle N+1, so a read transferred in N+2 or later sees it. A write loads the written value, and the events added in the same cycle are lost. A change of CONSERVATIVE applies to loads that enter S1 after the write, and a change of MDP_DISABLE to loads allocated after the write (COALESCE_DISABLE is described under Coalescing). A load that is already waiting keeps its wait condition. The C header ``sw/chl_lsq_regs.h`` gives the same map.
+
+L1 data cache
+-------------
+
+``chl_l1d`` is the non-blocking L1 data cache under ``chl_lsq``. Its LSQ side is the mirror of the LSQ's L1D ports, fill port, store lanes, atomic port and coherence port, and keeps the contract of those sections unchanged. Its L2 side has seven valid/ready channels to the L2, which is the home of every line and keeps the directory. Lines are kept coherent with the MESI protocol. The cache has one clock (``clk``) and one active-low asynchronous reset (``rst_n``), as the LSQ. A transfer on a valid/ready port happens in the cycle in which valid and ready are both high, and cycle numbers count from that cycle as in the LSQ's chapter. Every output is driven from a register except the readies of the LSQ side and of the L2 channels.
+
+Cache parameters
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``L1D_SETS``
+     - 64
+     - sets, a power of two, at most 64 so that the set index stays inside the page offset
+   * - ``L1D_WAYS``
+     - 8
+     - ways per set, a power of two from 2
+   * - ``L1D_MSHRS``
+     - 16
+     - miss status holding registers, at most 16 because the LSQ's miss tag has 4 bits
+   * - ``L1D_WB_ENTRIES``
+     - 2
+     - writeback buffer entries
+
+The small build sets 4 sets, 2 ways, 4 MSHRs and 1 writeback entry. A line is 64 bytes. The set index is line address bits ``log2(L1D_SETS)-1:0`` (address bits 11:6 at full size) and the tag is the rest of the line address (44 bits at full size). The data array has eight banks selected by address bits 5:3, one doubleword wide, so a line has one doubleword in every bank.
+
+LSQ side
+~~~~~~~~
+
+The signals are those of the LSQ's sections "L1D load ports", "L1D store lanes", "L1D atomic port" and "Coherence", with the opposite directions. The cache adds the choices below.
+
+.. list-table:: Load requests that the cache refuses
+   :header-rows: 1
+
+   * - Case
+     - Refused
+   * - the cache is in reset
+     - both pipes
+   * - pipe 1 needs a bank that the valid request of pipe 0 needs
+     - pipe 1
+   * - the maintenance pipeline reads the array in this cycle (M1 of a dirty victim, of a snoop of a line in M, or of an LR or AMO)
+     - both pipes
+   * - a bank that the request needs is written in this cycle at the request's set (M2 of a grant writes all eight banks, an atomic write one bank, a store-lane transfer its bank)
+     - that pipe
+
+A request needs the bank of every doubleword that it touches inside its line. Every refusal depends only on the two request addresses and sizes and on registers of the cache, so ``l1ld{0,1}_req_ready`` is a shallow function of the request address. A refused request is a bank conflict for the LSQ.
+
+.. list-table:: Load response
+   :header-rows: 1
+
+   * - Status
+     - Given when
+   * - 0 hit
+     - the line is valid (S, E or M) in the tags in the request cycle. The data are the eight bytes at the request address as the array holds them at the end of the request cycle, bytes past the end of the line read as 0
+   * - 1 miss with tag T
+     - the line is not valid, and MSHR T holds the line (merge) or is allocated for it with GetS
+   * - 2 miss, no MSHR free
+     - the line is not valid, no MSHR holds it, and every MSHR is busy
+   * - 3 error
+     - the line is not valid and an MSHR holds an error record of it
+
+The response is output exactly two cycles after the request transfer. Two misses of one line in one cycle share one MSHR and get the same tag. When both pipes need a new MSHR for two lines in one cycle, pipe 0 takes the first free one. A miss with tag T is followed by exactly one raise of ``l1fill_valid`` with ``l1fill_tag`` = T, in the request cycle or later: an MSHR stays matchable in the cycle of its fill and the cycle after it, so a miss of a load accepted before the tags change merges into it. An MSHR that is filled or turned into an error record raises the fill port in the cycle of its fill, so every load waiting on it reissues. No line is acquired while it is valid in the cache, and no two MSHRs hold one line.
+
+Store lanes are ready from a register. ``l1st0_ready`` is high in a cycle when the cache holds the line of the lane 0 payload in E or M, has looked it up since the last change of any tag of its set, holds no maintenance operation of its set in MA or M0 of the previous cycle, and writes nothing else in its bank in this cycle. ``l1st1_ready`` needs the same for its payload and also ``l1st0_ready`` and a bank other than lane 0's. A payload is looked up through the shared tag port in a cycle in which M0 is empty, and both lanes are looked up together when they hold one line, so a lane can be ready in the cycle after its payload appears. After a two-lane transfer the two new payloads wait at least one cycle. A payload whose line is not held exclusively gets an MSHR with GetM and is looked up again after the grant. While the line has a GetS outstanding, the GetM waits for its fill. A payload on a line that has an error record is accepted and dropped (below).
+
+The atomic port takes one request at a time and answers it no earlier than cycle A+6 for a request transferred in cycle A. LR and AMOs need the line in E or M and acquire it with GetM otherwise. SC never acquires: it writes when the reservation is valid on its line and the line is in E or M, and fails otherwise. The reservation is set by an LR when it reads the line and cleared by any SC, by the eviction of the line and by any snoop that finds the line. After an LR, a snoop of the reserved line is not accepted for LR_HOLD cycles while the reservation stands. Results of LR and AMOs are the old memory value, sign-extended from the access size. An AMO of 32 bits works on the word at address bit 2. No snoop and no grant of the line meets an atomic between its read and its write, and every load request accepted after the response cycle sees the write.
+
+The coherence port carries a notice for every valid line that leaves the cache: an invalidation (``coh_kind`` 0) for a snoop ToI and an eviction (``coh_kind`` 1) for a victim of a grant, including a silent eviction of a line in S. A snoop ToS, which leaves a copy in S, sends none. The notice is output in M1 of the operation, and the tags change at the end of that cycle, so a load request accepted from the next cycle misses. ``coh_ready`` must be high whenever ``coh_valid`` is high (a checker flags it otherwise).
+
+L2 channels
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``acq_valid``, ``acq_ready``
+     - out, in
+     - 1
+     - acquire handshake
+   * - ``acq_id``
+     - out
+     - 4
+     - MSHR of the request
+   * - ``acq_line``
+     - out
+     - 50
+     - line address
+   * - ``acq_kind``
+     - out
+     - 1
+     - 0 GetS (read), 1 GetM (ownership)
+   * - ``gnt_valid``, ``gnt_ready``
+     - in, out
+     - 1
+     - grant handshake
+   * - ``gnt_id``
+     - in
+     - 4
+     - MSHR that the grant answers
+   * - ``gnt_perm``
+     - in
+     - 1
+     - 0 S, 1 E
+   * - ``gnt_err``
+     - in
+     - 1
+     - 1 the request failed. Permission and data are ignored
+   * - ``gnt_data``
+     - in
+     - 512
+     - the line, byte i in bits 8i+7:8i
+   * - ``gack_valid``, ``gack_ready``
+     - out, in
+     - 1
+     - GrantAck handshake
+   * - ``gack_id``
+     - out
+     - 4
+     - MSHR of the grant
+   * - ``snp_valid``, ``snp_ready``
+     - in, out
+     - 1
+     - snoop handshake
+   * - ``snp_line``
+     - in
+     - 50
+     - line address
+   * - ``snp_kind``
+     - in
+     - 1
+     - 0 ToS (keep at most a shared copy), 1 ToI (keep no copy)
+   * - ``srsp_valid``, ``srsp_ready``
+     - out, in
+     - 1
+     - snoop response handshake, one response for each snoop, in snoop order
+   * - ``srsp_held``
+     - out
+     - 1
+     - the cache held the line when the snoop reached it
+   * - ``srsp_dirty``
+     - out
+     - 1
+     - the line was in M and ``srsp_data`` carries it
+   * - ``srsp_data``
+     - out
+     - 512
+     - the line when dirty, 0 otherwise
+   * - ``wb_valid``, ``wb_ready``
+     - out, in
+     - 1
+     - writeback handshake
+   * - ``wb_line``
+     - out
+     - 50
+     - line address
+   * - ``wb_kind``
+     - out
+     - 1
+     - 0 PutE (a clean line in E leaves, no data), 1 PutM (a dirty line leaves, with data)
+   * - ``wb_data``
+     - out
+     - 512
+     - the line for PutM, 0 for PutE
+   * - ``wback_valid``
+     - in
+     - 1
+     - acknowledges the oldest writeback that has been transferred and not acknowledged
+
+Each channel keeps its own order. There is no order between channels, and no channel waits for another inside the cache in a cycle: ``gnt_ready`` and ``snp_ready`` depend on the state of the cache, never on ``gack_ready``, ``srsp_ready`` or ``wb_ready`` in the same cycle.
+
+Directory rules
+~~~~~~~~~~~~~~~
+
+The cache relies on the L2 to keep these rules:
+
+* every acquire gets exactly one grant, which carries the whole line. A GetS is granted S, or E when no other cache holds the line. A GetM is granted E;
+* the L2 serves one transaction of a line at a time. It snoops every other cache that its directory lists for the line (ToS to an owner for a GetS, ToI to the owner and every sharer for a GetM), takes their responses and then grants;
+* the L2 sends no snoop of a line to a cache between its grant of that line to the cache and the GrantAck;
+* the L2 accepts GrantAcks, snoop responses and writebacks without waiting for the cache to accept a snoop or a grant;
+* writebacks are acknowledged in the order they were transferred. A PutM or PutE from a cache that the directory does not list as the owner of the line is stale and is acknowledged with its data dropped;
+* an acquire from a cache that the directory still lists as a sharer (after a silent eviction of S) is served like any other;
+* a grant names an MSHR that sent an acquire and has no grant yet, and a WbAck comes only with a writeback outstanding. Anything else is illegal use of the port, which the bound checkers flag.
+
+Line states and events
+~~~~~~~~~~~~~~~~~~~~~~
+
+A line of the cache is M, E, S or I. Besides the tags, a line can be in the writeback buffer (after a PutM or PutE, until its WbAck) and in an MSHR (GetS or GetM outstanding, or an error record).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Line state or condition
+     - Action
+   * - load
+     - S, E or M
+     - hit
+   * - load
+     - I, no MSHR of the line
+     - GetS in a new MSHR, status 1, or status 2 when every MSHR is busy
+   * - load
+     - I, MSHR of the line outstanding or filled in this or the previous cycle
+     - merge, status 1 with its tag
+   * - load
+     - I, error record of the line
+     - status 3
+   * - store-lane payload
+     - E or M
+     - written at the transfer, E becomes M
+   * - store-lane payload
+     - S
+     - GetM in a new MSHR. The copy stays readable in S until the grant or a snoop
+   * - store-lane payload
+     - I
+     - GetM in a new MSHR, or merged into an outstanding GetM of the line. With a GetS outstanding, the GetM waits for its fill
+   * - store-lane payload
+     - I, error record of the line
+     - accepted, not written, logged in ERR_STATUS and ERR_LINE, ``l1d_err`` raised
+   * - LR, AMO
+     - E or M
+     - performed, E becomes M for an AMO
+   * - LR, AMO
+     - S or I
+     - GetM, then performed after the grant
+   * - LR, AMO
+     - error record of the line, or an error grant for its GetM
+     - response with ``err``, nothing read or written
+   * - SC
+     - reservation valid on the line, E or M
+     - written, E becomes M, ``sc_fail`` 0
+   * - SC
+     - any other
+     - ``sc_fail`` 1, nothing written
+   * - grant, no error
+     - GetS
+     - line installed in S or E in the victim way
+   * - grant, no error
+     - GetM, copy present in S
+     - line installed in E in the way of the copy. No victim
+   * - grant, no error
+     - GetM, no copy (the copy was invalidated or evicted while the GetM was outstanding)
+     - line installed in E in the victim way
+   * - victim of a grant
+     - I
+     - nothing
+   * - victim of a grant
+     - S
+     - evicted silently, with an eviction notice to the LSQ and no message to the L2
+   * - victim of a grant
+     - E
+     - PutE into the writeback buffer, eviction notice
+   * - victim of a grant
+     - M
+     - read out, PutM with the data into the writeback buffer, eviction notice
+   * - grant with error
+     - any
+     - nothing installed, the MSHR becomes an error record of the line, fill port raised, GrantAck sent
+   * - snoop ToS
+     - M
+     - line becomes S, response held and dirty with the data
+   * - snoop ToS
+     - E or S
+     - line becomes or stays S, response held and clean
+   * - snoop ToI
+     - M
+     - line becomes I, response held and dirty with the data, invalidation notice
+   * - snoop ToI
+     - E or S
+     - line becomes I, response held and clean, invalidation notice. A line in S with a GetM outstanding is handled the same, and the grant later brings the data
+   * - snoop ToS or ToI
+     - I, no writeback entry of the line (an acquire may be outstanding)
+     - response not held
+   * - snoop ToS or ToI
+     - in the writeback buffer
+     - response from the entry as if the line were still held: dirty with the data for a PutM, clean for a PutE. The entry stays until its WbAck
+   * - snoop
+     - line reserved by an LR, hold counter running
+     - not accepted until the counter ends or the reservation is cleared
+   * - snoop
+     - line installed by a GetM grant in the last four cycles
+     - not accepted until those four cycles have passed
+   * - acquire
+     - line in the writeback buffer
+     - held in its MSHR until that entry's WbAck
+   * - WbAck
+     - oldest transferred writeback
+     - entry freed
+
+Maintenance operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+Grants, snoops and the steps of the atomic unit change the tags through one pipeline. An operation is accepted in cycle MA (the handshake cycle of a grant or snoop) and passes M0, M1 and M2 in the three following cycles. One operation is accepted in a cycle, taken in turn among the three sources. An operation is not accepted while M0 or M1 holds an operation of the same set, so that its lookup in M0 sees the state that the earlier one writes at the end of its M1 or M2. A grant is not accepted in the cycle after an atomic step is accepted. A grant also needs a free writeback entry and the GrantAck output free, and a snoop needs a free slot in the response queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Grant
+     - Snoop
+     - Atomic step
+   * - MA
+     - handshake, MSHR line read by ``gnt_id``
+     - handshake
+     - accepted from the atomic unit
+   * - M0
+     - tag lookup of the set: copy present in S, or victim (lowest invalid way, else pseudo-LRU)
+     - tag lookup, writeback buffer compare
+     - tag lookup
+   * - M1
+     - victim leaves (state I at the end of the cycle), eviction notice, dirty victim read out
+     - state written at the end of the cycle, invalidation notice for ToI, M line read out
+     - E or M found: E becomes M for an AMO or a successful SC, LR or AMO read one bank
+   * - M2
+     - line written into all eight banks and its tag installed at the end of the cycle, ``l1fill_valid``, ``gack_valid``, victim into the writeback buffer
+     - readout latched into the response queue
+     - read data latched
+   * - M2+1
+     - MSHR freed at the end of the cycle
+     - ``srsp_valid``
+     - atomic write of one bank
+   * - M2+2
+     -
+     -
+     - ``l1at_rsp_valid``
+
+Timing
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause in cycle N
+     - Output
+   * - load request transfer
+     - ``l1ld{0,1}_rsp_valid`` in N+2
+   * - load miss that allocates an MSHR
+     - ``acq_valid`` from N+3 at the earliest, and no later than N+3 when ``acq_ready`` is high and no older MSHR is waiting to send
+   * - grant transfer (MA)
+     - eviction notice in N+2, ``l1fill_valid``, ``gack_valid`` in N+3, loads accepted from N+4 hit, writeback from N+4
+   * - snoop transfer (MA)
+     - invalidation notice in N+2, ``srsp_valid`` in N+4 when the response queue is empty and ``srsp_ready`` is high
+   * - store-lane transfer
+     - loads accepted from N+1 read the new bytes
+   * - atomic request transfer, line in E or M
+     - ``l1at_rsp_valid`` in N+6 at the earliest, when the step is accepted in N+1
+   * - register read transfer
+     - ``reg_rsp_valid`` in N+1
+   * - counted event
+     - added at the end of N+1
+
+The cache holds a message that its channel does not take and stalls what depends on it. A grant waits in the L2 while the writeback buffer is full or the GrantAck output is occupied, a snoop while the response queue is full, and a writeback entry leaves the buffer only at its WbAck, so a stalled ``wb_`` channel or late WbAcks end by holding grants.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two load requests on one bank in one cycle
+     - pipe 0 is accepted, pipe 1 refused
+   * - two load misses of one line in one cycle
+     - one MSHR, the same tag on both responses
+   * - load misses and a store lane or atomic asking for an MSHR in one cycle
+     - the loads are served first, the other asks again
+   * - a load of a line in the M2 (fill cycle) of its grant
+     - refused, because the fill writes every bank of the set
+   * - a load of a line in M0 or M1 of its grant
+     - miss, merged into the grant's MSHR, with the fill in its C2 or later
+   * - a load and a store-lane transfer of one word
+     - the load is refused in the transfer cycle and reads the new bytes from the next cycle
+   * - a store-lane transfer and a grant or snoop on one set
+     - a transfer up to the cycle of the operation's MA is performed first, and the operation sees the line in M with the new bytes. From M0 to the end of M1 the lane is not ready for that set
+   * - a store-lane transfer and a victim readout or fill on one bank
+     - the lanes are not ready in the M2 of a grant, so no lane write meets a fill
+   * - a snoop and an atomic on one line
+     - the snoop enters no earlier than the atomic's M2, so it sees the write of the atomic and its response carries it
+   * - a grant and an atomic write in one cycle
+     - cannot happen, because no grant enters in the cycle after an atomic step
+   * - a grant and a snoop in one cycle
+     - one is accepted, in turn. The order between them is free
+   * - a snoop of a line whose WbAck arrives in its MA or M0
+     - the snoop finds the writeback entry when the entry is still valid in its M0, and answers "not held" otherwise
+   * - two acquires of one line
+     - cannot happen: an MSHR of the line merges every later miss and ownership request
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - grant with ``gnt_err``
+     - the MSHR becomes an error record of its line. Loads of the line get status 3 and atomics ``err``, store-lane payloads are accepted and dropped, each drop sets ERR_STATUS.STORE_DROPPED (ERR_STATUS.OVERFLOW when it was set already) and raises ``l1d_err``. The record answers until its MSHR is taken for a new miss, which prefers free MSHRs
+   * - every MSHR busy
+     - load status 2. Store lanes and atomics wait
+   * - writeback buffer full
+     - no grant accepted
+   * - ``gack_``, ``srsp_`` or ``wb_`` channel not ready
+     - the message is held, never dropped, and the operations that need the output wait
+   * - snoop of a line not held
+     - response not held, no data
+   * - grant for an MSHR that sent no acquire, WbAck with no writeback outstanding, ``coh_ready`` low with a notice
+     - illegal use, flagged by the bound checkers. The outcome is undefined
+
+Cache reset
+~~~~~~~~~~~
+
+``rst_n`` is asserted asynchronously and released synchronously to ``clk``. Reset makes every line invalid, empties the MSHRs, the writeback buffer and the response queue, drops the reservation and sets every register to its reset value. The data array is not cleared. While ``rst_n`` is low every ready and valid output is low. The readies rise in the first cycle after reset is released, and a transfer in that cycle is accepted. The cache has one clock domain and is reset as a whole. Its LSQ and the L2 must be reset with it, because every outstanding acquire, grant and writeback is lost.
+
+Cache registers
+~~~~~~~~~~~~~~~
+
+The register port has the signals and timing of the LSQ's (``reg_req_*``, ``reg_rsp_*``, "Registers" above). An offset that is not in the map reads as 0 and ignores writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - LR_HOLD
+     - read/write
+     - 64
+     - cycles for which a snoop of the reserved line waits after an LR
+   * - 0x04
+     - ERR_STATUS
+     - read, write one to clear
+     - 0
+     - bit 0 STORE_DROPPED (a store-lane transfer was dropped on an error record, drives ``l1d_err``), bit 1 OVERFLOW (another drop came while bit 0 was set)
+   * - 0x08
+     - ERR_LINE_LO
+     - read only
+     - 0
+     - line address bits 31:0 of the first drop since bit 0 was last cleared
+   * - 0x0C
+     - ERR_LINE_HI
+     - read only
+     - 0
+     - line address bits 49:32 of the same drop, in bits 17:0
+   * - 0x10
+     - BUILD
+     - read only
+     - per build
+     - bits 7:0 L1D_SETS, 15:8 L1D_WAYS, 23:16 L1D_MSHRS, 27:24 L1D_WB_ENTRIES, 31:28 version (1)
+   * - 0x20
+     - LOAD_HITS
+     - read/write
+     - 0
+     - load responses with status 0
+   * - 0x24
+     - LOAD_MISSES
+     - read/write
+     - 0
+     - load responses with status 1, 2 or 3
+   * - 0x28
+     - LOADS_REFUSED
+     - read/write
+     - 0
+     - cycles with a load request valid and not ready, for each pipe
+   * - 0x2C
+     - STORE_WRITES
+     - read/write
+     - 0
+     - store-lane transfers written into the array
+   * - 0x30
+     - GETM
+     - read/write
+     - 0
+     - GetM acquires transferred
+   * - 0x34
+     - FILLS
+     - read/write
+     - 0
+     - raises of the fill port, error grants included
+   * - 0x38
+     - WRITEBACKS
+     - read/write
+     - 0
+     - writebacks transferred
+   * - 0x3C
+     - SNOOPS
+     - read/write
+     - 0
+     - snoops transferred
+   * - 0x40
+     - SNOOP_DIRTY
+     - read/write
+     - 0
+     - snoop responses transferred with data
+
+Counters are 32 bits and wrap. Events of one cycle are added together at the end of the next cycle, and a write loads the written value, losing the events added in that cycle. A write of 1 to a bit of ERR_STATUS clears it in the cycle after the write, and ``l1d_err`` falls in the same cycle. A drop in the cycle of the clearing write sets the bit again. The C header ``sw/chl_l1d_regs.h`` gives the same map.
