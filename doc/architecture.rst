@@ -304,3 +304,81 @@ The SQ completion pick reads the entries at or above the head from a mask regist
 The link bit of an LQ entry is registered from the entry's held mask row, so the snapshot mask written at allocation does not reach its 64:1 select. A row allocated in the cycle before has no wait yet, and its link bit is stale for that cycle only. The SQ ops that commit in a cycle are cleared from the mask rows a cycle later, on the read side of the rows and of the link bits, and the allocation unit builds each snapshot from the SQ head of the cycle, so the commit reaches no row write. The LQ decodes its entry writes without the kill and the commit, which the state update applies last. The allocation unit takes the first killed entry of the LQ and of the SQ where the kill vector rises, or the head when a full queue is killed, because the killed entries are always the young end of a queue. The checker of the allocation unit asserts this shape of both kill vectors.
 
 The L1D response of S3 has no path to the flush request register, because the A2 and A3 filters read registers only. The store data port reaches the LQ state through the per-entry wake compare and the pick, and the one-hot picks spare it an index encoder and decoder.
+
+L1 data cache
+-------------
+
+``chl_l1d`` serves the LSQ's L1D ports and keeps its lines coherent with the L2 through the MESI protocol of :doc:`interface`. The tags stay in flops, because a load must find its hit way in its request cycle to read the data array at the end of it. The data array is eight banks of one doubleword, one per address bits 5:3, each a 1R1W RAM of ``L1D_SETS`` x ``L1D_WAYS`` doublewords with byte write enables. At full size a bank is 512 x 64 bits and the RAM wrapper builds it from four ``fakeregfile_128x64`` macros, whose bit write mask gives the byte enables, so the array is 32 macros.
+
+Cache units
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Holds
+     - Does
+   * - Tags
+     - ``chl_l1d_tags``
+     - tag and state of every way, tree pseudo-LRU bits of every set
+     - two load lookups and the shared lookup of the maintenance pipeline and the store lanes, state writes, installs, LRU update on hits, writes and installs
+   * - Data
+     - ``chl_l1d_data``
+     - eight banks behind ``chl_ram_1r1w``
+     - the load grant and its refusals, read arbitration (maintenance readout, pipe 0, pipe 1), write arbitration (fill, atomic, store lanes)
+   * - Load pipes
+     - ``chl_l1d_ldpipe`` (two)
+     - C2 and C3 registers
+     - bank request, lookup, alignment, miss outcome, response
+   * - Miss handling
+     - ``chl_l1d_mshr``
+     - ``L1D_MSHRS`` entries of line, kind, state and age
+     - allocation and merging for both load pipes, the store lanes and the atomic unit, the acquire channel in age order, the grant lookup, fill and error events, the hold of acquires behind a writeback of their line
+   * - Store lanes
+     - ``chl_l1d_store``
+     - one lookup result for each lane position
+     - lane readiness a cycle ahead, byte-masked writes, E to M, ownership requests, drops on error records
+   * - Maintenance pipeline
+     - ``chl_l1d_maint``
+     - MA to M2 registers, the writeback buffer, the snoop response queue
+     - grants, snoops and atomic steps, every tag change other than E to M, coherence notices, the fill port, GrantAcks, writebacks, the LR and grant holds of snoops
+   * - Atomics
+     - ``chl_l1d_atomic``
+     - the request in service, the reservation, the LR hold counter
+     - the atomic port, the AMO ALU, SC outcome
+   * - Registers
+     - ``chl_l1d_regs``
+     - LR_HOLD, error log, counters
+     - the cache's register block
+   * - Top
+     - ``chl_l1d``
+     - nothing
+     - wiring
+
+Signals carry the unit prefix (``tag_``, ``dat_``, ``ld0_``, ``ld1_``, ``st_``, ``ms_``, ``mt_``, ``at_``, ``reg_``) and a stage suffix (``_c1``, ``_c2``, ``_m0``, ``_m1``, ``_m2``). The shared constants are in ``rtl/include/chl_l1d_defs.vh``, which includes the widths and encodings of the memory ports in ``rtl/include/chl_mem.vh`` that the LSQ uses as well.
+
+Cache load pipe
+~~~~~~~~~~~~~~~
+
+C1 is the LSQ's S1. The request address gives the set, the tag and the banks of the doublewords that the access touches inside its line. The data unit grants the request unless one of the refusals of :doc:`interface` applies, and every refusal is decided from the two request addresses and from registers: the M1 readout flag, the set of the fill in M2, the registered atomic write and the registered store-lane readies with the set and bank of each lane. The lookup compares the tags of the set, and a hit reads its banks at the set and hit way at the end of C1. In C2 the two bank words are selected and the eight bytes at the address are aligned. A miss compares its line with every MSHR in C2 and takes the answer of the miss-handling unit in the same cycle. The response register is written at the end of C2, so the response is output in C3, two cycles after the request.
+
+Maintenance pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+Grants, snoops and atomic steps share one pipeline, because each of them reads the state of a set and writes it later. The arbiter takes one operation in a cycle, in turn among the sources that may enter. An operation is held out while M0 or M1 holds an operation of its set, which replaces every bypass: the next operation of a set looks the set up no earlier than the cycle after the one before it has written its state in M1 or installed its line at the end of M2. The cycle of acceptance is MA. Its set is known then, so the registered store-lane readies drop for that set from M0 to the end of M1, and M1 acts on a state that no store changed after M0 looked it up.
+
+M0 looks the set up through the shared port and compares the writeback buffer. M1 writes the state change of a victim or a snooped line, raises the coherence notice from a register set at the end of M0, and reads a dirty line out of all eight banks at the end of the cycle. Every load of such an M1 is refused. For a grant, M2 writes the line into all eight banks, installs the tag with the granted state in the way of a copy present in S or in the victim way, and outputs the fill port and the GrantAck. The MSHR is freed at the end of the next cycle, so a load that looked the old tags up and missed in the cycle before the fill still merges into it. A snoop's readout goes into the response queue in M2. An atomic step reads one bank at the end of M1, the atomic unit computes in the next cycle and writes at its end. A grant is not accepted in the cycle after an atomic step, because its M2 would fall on that write.
+
+Snoops wait behind two holds. After an LR the reserved line is not snooped for LR_HOLD cycles, so that a constrained LR/SC loop succeeds. After a GetM grant the line is not snooped for four cycles, so that the store lane or atomic that asked for it is performed before another hart can take the line away, which would otherwise let two harts take a line from each other without end.
+
+Cache store lanes
+~~~~~~~~~~~~~~~~~
+
+The lane readies are registers, because the LSQ reads them late in its cycle and a compare of the lane address with the tags would not fit. The store unit keeps the lookup result (way and state) of each lane position. A payload without a result is looked up through the shared tag port in a cycle that M0 leaves free, one line a cycle, and one lookup serves both lanes when they hold one line. A result is dropped when any tag of its set changes, which covers victims, snoops and installs. When lane 0 is taken alone the lane 1 result moves to lane 0 with its payload. A payload whose line is absent or in S asks the MSHRs for a GetM and is looked up again after the grant.
+
+Cache timing budget
+~~~~~~~~~~~~~~~~~~~
+
+The LSQ's constraints give the load-port readies 600 ps after the clock edge, so the path from the request address through the bank decode, the set compares with the registered write sets and the pipe-0 bank overlap into ``l1ld{0,1}_req_ready`` holds only a few gates. The C1 path runs from the address through the 8-way tag compare of the set to the read address of the banks, and C2 from the bank read data through the 8:1 byte alignment and the 16-way MSHR compare into the response register. The AMO ALU has its own cycle, because a 64-bit add or compare after the bank read would not fit in M2. The snoop and grant readies depend on their channel's line through the MSHR line mux (grants) and the set compares with M0 and M1, and on registers otherwise.
