@@ -134,3 +134,37 @@ Review of the later changes
      - specification gap
      - The specification states the one-cycle exception. The request is never later than the load's own writeback, so the ROB still sees it before the load can retire.
      - ``flush_crossing_source``, ``meet_store_addr``
+
+Review of the L1 data cache
+---------------------------
+
+The plan of the L1 data cache was reviewed before its RTL was written by a reviewer who had the requirements, the plan and the LSQ's L1D contract of :doc:`interface`. The rows name the cache testbench test that covers each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A grant of line X fills in M2 and its MSHR is freed at the end of M2. A load of X that looked up the old tags in that cycle misses, finds no MSHR in its C2 and acquires X again while the cache holds it, and for a line granted E the directory then sees a request from the owner. A load accepted in M1 that merges in the fill cycle is no fault, because the LSQ counts a fill from the load's request cycle on.
+     - protocol violation
+     - The MSHR stays matchable in the cycle after its fill, so such a load merges and gets the tag, which the LSQ counts. Loads of the set are also refused in M2, because the fill writes every bank of the set.
+     - ``review_l1_fill_window`` and the pipeline model
+   * - A grant chooses victim V in E in M0 while a store lane to V transfers in the same cycle on a lookup result that says E, and V becomes M. M1 acts on its lookup of M0, evicts a clean line with no readout and sends PutE, and the store is lost. With the store in M1 instead, the readout and the write meet on one word.
+     - data corruption
+     - Store lanes are not ready for a set from M0 to the end of M1 of a maintenance operation on it. The operation's set is known in its MA cycle, so the registered readies drop in time.
+     - ``review_l2_victim_store`` and the pipeline model
+   * - Line X is in S and a GetM of X is outstanding for a store. A grant of another line of the set evicts X with a PutS. The L2 serves the GetM first and records the cache as the owner, then receives a PutS from its owner and may drop the ownership.
+     - coherence violation
+     - Lines in S are evicted silently, with no message and no writeback entry, and the L2 serves a request from a cache that it still lists as a sharer like any other.
+     - ``review_l3_silent_evict`` and the message model
+   * - A reviewer read the platform's single-port ``fakeram7_128x64`` and concluded that ASAP7 offers no macro with a read and a write in one cycle or with byte enables.
+     - none
+     - No change. The banks use ``fakeregfile_128x64``, which has a read port, a write port and a bit write mask, as the LSQ's predictor table does, and a bank is never read and written at one word in one cycle.
+     - the bound data checker in every cache test, ``make synth`` of the cache (not run yet)
+   * - A store-lane ready formed in the transfer cycle from a 50-bit compare of the lane address with a lookup register, and the load-port readies that depend on the lane writes, arrive later than the 600 ps after the clock edge that the LSQ's constraints give its inputs.
+     - clock miss, contract violation
+     - Lane readiness is decided a cycle ahead from one lookup result per lane position, and the readies are registers. Loads are refused on the registered set and bank of a lane write. After a two-lane transfer the lanes wait a cycle, which keeps one doubleword a cycle.
+     - ``lane_bandwidth``, ``make synth`` of the cache (not run yet)
