@@ -62,4 +62,103 @@ module chl_l1d_ldpipe (
   output ld_ev_miss;
   output ld_ev_refused;
 
+  localparam [BANKS-1:0] BANK_ZERO = 1;
+
+  // last byte of an access of each size, counted from its first
+  function [DW_OFF_W-1:0] size_span;
+    input [SIZE_W-1:0] size;
+    begin
+      case (size)
+        SIZE_BYTE: size_span = 3'd0;
+        SIZE_HALF: size_span = 3'd1;
+        SIZE_WORD: size_span = 3'd3;
+        default:   size_span = 3'd7;
+      endcase
+    end
+  endfunction
+
+  reg rsp_valid;
+  reg [L1_STATUS_W-1:0] rsp_status;
+  reg [MSHR_TAG_W-1:0] rsp_tag;
+  reg [DATA_W-1:0] rsp_data;
+
+  // c1 lookup
+  assign ld_look_set_c1 = req_addr[LINE_OFF_W+:SET_W];
+  assign ld_look_tag_c1 = req_addr[PA_W-1:LINE_OFF_W+SET_W];
+
+  // c1 banks
+  // kept to a decoder and a carry, because the data unit turns them into req_ready in this cycle
+  wire [BANK_W-1:0] ld_bank_c1 = req_addr[LINE_OFF_W-1:DW_OFF_W];
+  wire [DW_OFF_W:0] ld_last_c1 = {1'b0, req_addr[DW_OFF_W-1:0]} + {1'b0, size_span(req_size)};
+  wire [BANKS-1:0] ld_first_bank_c1 = BANK_ZERO << ld_bank_c1;
+  wire [BANKS-1:0] ld_next_bank_c1 = {ld_first_bank_c1[BANKS-2:0], 1'b0} &
+      {BANKS{ld_last_c1[DW_OFF_W]}};
+
+  assign ld_bank_req_c1 = {BANKS{req_valid}} & (ld_first_bank_c1 | ld_next_bank_c1);
+
+  // c1 handshake and read
+  assign req_ready = dat_grant_c1;
+  assign ld_accept_c1 = req_valid & dat_grant_c1;
+  assign ld_read_c1 = ld_accept_c1 & tag_hit_c1;
+  assign ld_read_way_c1 = tag_way_c1;
+  assign ld_ev_refused = req_valid & ~dat_grant_c1;
+
+  // c1 to c2
+  reg ld_valid_c2;
+  reg ld_hit_c2;
+  reg ld_next_c2;
+  reg [LINE_W-1:0] ld_line_c2;
+  reg [LINE_OFF_W-1:0] ld_offset_c2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_valid_c2 <= 1'b0;
+      ld_hit_c2   <= 1'b0;
+    end else begin
+      ld_valid_c2 <= ld_accept_c1;
+      ld_hit_c2   <= ld_read_c1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ld_accept_c1) begin
+      ld_next_c2   <= |ld_next_bank_c1;
+      ld_line_c2   <= req_addr[PA_W-1:LINE_OFF_W];
+      ld_offset_c2 <= req_addr[LINE_OFF_W-1:0];
+    end
+  end
+
+  // c2 bank words
+  // the second word is zero when its bank was not read, which also clears the bytes past the
+  // line end
+  wire [BANK_W-1:0] ld_bank_c2 = ld_offset_c2[LINE_OFF_W-1:DW_OFF_W];
+  wire [BANK_W-1:0] ld_bank_next_c2 = ld_bank_c2 + 1'b1;
+  wire [DATA_W-1:0] ld_word_c2 = dat_rdata[ld_bank_c2*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] ld_word_next_c2 = dat_rdata[ld_bank_next_c2*DATA_W+:DATA_W] &
+      {DATA_W{ld_next_c2}};
+
+  // c2 alignment
+  wire [2*DATA_W-1:0] ld_pair_c2 = {ld_word_next_c2, ld_word_c2};
+  wire [DATA_W-1:0] ld_data_c2 = ld_pair_c2[ld_offset_c2[DW_OFF_W-1:0]*8+:DATA_W];
+
+  // c2 miss
+  assign ld_miss_valid_c2 = ld_valid_c2 & ~ld_hit_c2;
+  assign ld_miss_line_c2 = ld_line_c2;
+  assign ld_ev_hit = ld_hit_c2;
+  assign ld_ev_miss = ld_miss_valid_c2;
+
+  // c3 response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_valid <= 1'b0;
+    else rsp_valid <= ld_valid_c2;
+  end
+
+  always @(posedge clk) begin
+    if (ld_valid_c2) begin
+      rsp_status <= ld_hit_c2 ? L1_HIT : ms_status_c2;
+      rsp_tag <= ld_hit_c2 ? {MSHR_TAG_W{1'b0}} : ms_tag_c2;
+    end
+    if (ld_hit_c2) rsp_data <= ld_data_c2;
+  end
+
 endmodule
