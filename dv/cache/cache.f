@@ -1,0 +1,11 @@
+-F ../../rtl/chl_l1d.f
+../ram/fakeregfile_128x64.v
++incdir+../../rtl/include
++incdir+.
+tb_cache_pkg.sv
+tb_cache_load.sv
+tb_cache_store.sv
+tb_cache_atomic.sv
+tb_cache_home.sv
+tb_cache_chk.sv
+tb_cache.sv
