@@ -16,6 +16,7 @@ config_defines() {
   case ",$1," in *,reduced,*) echo +define+CHL_REDUCED ;; esac
   case ",$1," in *,mdp0,*) echo +define+CHL_MDP_EN=0 ;; esac
   case ",$1," in *,coal0,*) echo +define+CHL_SB_COALESCE=0 ;; esac
+  case ",$1," in *,small,*) echo +define+CHL_L1D_SMALL ;; esac
 }
 
 config_name() {
@@ -23,6 +24,7 @@ config_name() {
   case ",$1," in *,reduced,*) name=reduced ;; esac
   case ",$1," in *,mdp0,*) name=$name-mdp0 ;; esac
   case ",$1," in *,coal0,*) name=$name-coal0 ;; esac
+  case ",$1," in *,small,*) name=$name-small ;; esac
   echo "$name"
 }
 
@@ -104,7 +106,7 @@ for sim in $sims; do
 done
 
 # parse the lists
-flag_words='known|randinit|reduced|mdp0|coal0'
+flag_words='known|randinit|reduced|mdp0|coal0|small'
 runs=()
 bad=0
 declare -A builds=()
