@@ -1,5 +1,6 @@
 -F ../../rtl/chl_l1d.f
 ../ram/fakeregfile_128x64.v
+../checkers/chl_l1d_ldpipe_chk.sv
 +incdir+../../rtl/include
 +incdir+.
 tb_cache_pkg.sv

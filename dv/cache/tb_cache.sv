@@ -220,6 +220,7 @@ module tb_cache;
     reg_req_wdata = 0;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
+    trace = $test$plusargs("TRACE");
     rng_seed(seed);
     $display("test %s seed %0d sets %0d ways %0d mshrs %0d wb entries %0d", test_name, seed, L1D_SETS, L1D_WAYS,
              L1D_MSHRS, L1D_WB_ENTRIES);

@@ -79,6 +79,7 @@ module tb_cache_home
     int cyc;
     bit owner_hs;
     bit present_hs;
+    bit wb_hs;
     int first_rsp;
   } snoop_t;
 
@@ -440,7 +441,7 @@ module tb_cache_home
       end
     snp_shown = 0;
     snp_show_at = cyc + 1 + urand(0, snoop_gap_max);
-    snp_out.push_back('{snp_cur, line, kind, cyc, owner_of(line) == OWN_CACHE, held(line), -1});
+    snp_out.push_back('{snp_cur, line, kind, cyc, owner_of(line) == OWN_CACHE, held(line), wb_pending(line), -1});
     snp_log.push_back('{cyc, line, kind});
     txs[i].snoop_cyc = cyc;
     clear_cyc[line] = cyc;
@@ -472,7 +473,7 @@ module tb_cache_home
     if (!srsp_dirty && srsp_data != 0) fail($sformatf("clean snoop response for line %h with data", line));
     if (r.present_hs && !srsp_held)
       fail($sformatf("snoop of line %h in cycle %0d answered not held, but the cache holds the line", line, r.cyc));
-    if (srsp_held && !r.present_hs && !wb_pending(line))
+    if (srsp_held && !r.present_hs && !r.wb_hs && !wb_pending(line))
       fail($sformatf("snoop of line %h answered held, but the line is neither held nor written back", line));
     if (srsp_held && !r.present_hs) stale_ok[line] = (stale_ok.exists(line) ? stale_ok[line] : 0) + 1;
     // a writeback entry that the home has already taken may answer again, with the data it carried
@@ -481,7 +482,7 @@ module tb_cache_home
         if (srsp_data != gmem[line])
           fail($sformatf("snoop response data of line %h: %s", line, line_diff(srsp_data, gmem[line])));
         hmem[line] = srsp_data;
-      end else if (!wb_pending(line))
+      end else if (!r.wb_hs && !wb_pending(line))
         fail($sformatf("dirty snoop response for line %h, which the cache did not own", line));
     end else if (hmem[line] != gmem[line])
       fail($sformatf("clean snoop response for line %h, which holds stores the home has not seen: %s", line,
@@ -616,8 +617,22 @@ module tb_cache_home
     for (int i = txs.size() - 1; i >= 0; i--) if (txs[i].phase == PH_DONE) txs.delete(i);
   endfunction
 
+  // channel events, one line each
+  function automatic void show();
+    if (coh_valid && coh_ready) $display("[%0d] notice %h kind %0d", cyc, coh_line, coh_kind);
+    if (acq_valid && acq_ready) $display("[%0d] acquire %h id %0d kind %0d", cyc, acq_line, acq_id, acq_kind);
+    if (gnt_shown && gnt_ready) $display("[%0d] grant id %0d perm %0d err %0d", cyc, gnt_id, gnt_perm, gnt_err);
+    if (l1fill_valid) $display("[%0d] fill tag %0d", cyc, l1fill_tag);
+    if (gack_valid && gack_ready) $display("[%0d] grant ack id %0d", cyc, gack_id);
+    if (snp_shown && snp_ready) $display("[%0d] snoop %h kind %0d", cyc, snp_line, snp_kind);
+    if (srsp_valid && srsp_ready) $display("[%0d] snoop response held %0d dirty %0d", cyc, srsp_held, srsp_dirty);
+    if (wb_valid && wb_ready) $display("[%0d] writeback %h kind %0d", cyc, wb_line, wb_kind);
+    if (wback_valid) $display("[%0d] writeback ack", cyc);
+  endfunction
+
   task automatic at_rise();
     rng_stream = RNG_HOME;
+    if (trace) show();
     if (fill_now && !fill_err) present[fill_line] = 1;
     fill_now = 0;
     if (coh_valid && coh_ready) notice();

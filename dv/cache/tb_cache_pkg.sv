@@ -32,6 +32,7 @@ package tb_cache_pkg;
   bit live = 0;
   int budget = 200000;
   int reset_count = 0;
+  bit trace = 0;
 
   function automatic void pass();
     if (!finished) begin
