@@ -85,6 +85,7 @@ module chl_mdp (
   output [SQ_IDX_W-1:0] mdp_lp1_s2_sq;
 
   localparam SET_W = 8;
+  localparam SET_BYTES = (SET_W + 7) / 8;
   localparam SLOTS = 4;
   localparam WBUF_ENTRIES = 4;
 
@@ -201,7 +202,8 @@ module chl_mdp (
           .rdata(ram_set_l1),
           .wen  (wbuf_drain),
           .waddr(drain_idx),
-          .wdata(drain_set)
+          .wdata(drain_set),
+          .wmask({SET_BYTES{1'b1}})
       );
 
       wire early_hit_l1 = buffer_hit_l1 | drain_hit_l1;
