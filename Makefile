@@ -33,7 +33,8 @@ MUTANT_SIM := sim
 TEST_SUITES := \
 	--suite dv/tb.f tb chl_lsq dv/tests/tests.txt \
 	--suite dv/unit/sq/sq.f tb_sq chl_sq dv/unit/sq/tests.txt \
-	--suite dv/unit/atomic/atomic.f tb_atomic chl_atomic dv/unit/atomic/tests.txt
+	--suite dv/unit/atomic/atomic.f tb_atomic chl_atomic dv/unit/atomic/tests.txt \
+	--suite dv/cache/cache.f tb_cache chl_l1d dv/cache/tests.txt
 
 .PHONY: all lint format test coverage elab model mutants formal tools clean $(addprefix lint-,$(LINT_BUILDS))
 

@@ -1,6 +1,8 @@
 -F ../../rtl/chl_l1d.f
 ../ram/fakeregfile_128x64.v
 ../checkers/chl_l1d_ldpipe_chk.sv
+../checkers/chl_l1d_tags_chk.sv
+../checkers/chl_l1d_data_chk.sv
 +incdir+../../rtl/include
 +incdir+.
 tb_cache_pkg.sv
