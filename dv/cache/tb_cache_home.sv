@@ -67,6 +67,7 @@ module tb_cache_home
     bit err;
     bit perm;
     bit probe_kind;
+    bit upgrade;
     int grant_cyc;
     int fill_cyc;
     int snoop_cyc;
@@ -233,6 +234,7 @@ module tb_cache_home
     t.err = 0;
     t.perm = 0;
     t.probe_kind = 0;
+    t.upgrade = 0;
     txs.push_back(t);
     return t.seq;
   endfunction
@@ -345,8 +347,11 @@ module tb_cache_home
     end else begin
       foreach (txs[i])
         if ((txs[i].kind == TX_GETS || txs[i].kind == TX_GETM) && txs[i].phase == PH_ACK && txs[i].fill_cyc < 0 &&
-            !txs[i].err && set_of(txs[i].line) == set_of(line) && txs[i].line != line && txs[i].grant_cyc == cyc - 2)
+            !txs[i].err && set_of(txs[i].line) == set_of(line) && txs[i].line != line && txs[i].grant_cyc == cyc - 2) begin
           found = 1;
+          if (txs[i].upgrade)
+            fail($sformatf("eviction of line %h by the grant of line %h, which upgrades a copy in S", line, txs[i].line));
+        end
       if (!found)
         fail($sformatf("eviction notice for line %h without a grant of another line of its set two cycles before", line));
       if (owner_of(line) == OWN_CACHE) wb_expect[line] = (wb_expect.exists(line) ? wb_expect[line] : 0) + 1;
@@ -369,6 +374,9 @@ module tb_cache_home
       fail($sformatf("GetS of line %h, which the cache holds since its fill", line));
     if (wb_open.exists(line) && wb_open[line] > 0)
       fail($sformatf("acquire of line %h while its writeback is not acknowledged", line));
+    foreach (txs[i])
+      if ((txs[i].kind == TX_GETS || txs[i].kind == TX_GETM) && txs[i].line == line && txs[i].fill_cyc < 0)
+        fail($sformatf("second acquire of line %h (id %0d) while id %0d has no fill", line, id, txs[i].id));
     id_busy[id] = 1;
     touch_line(line);
     t.seq = next_seq++;
@@ -383,6 +391,7 @@ module tb_cache_home
     t.err = 0;
     t.perm = 0;
     t.probe_kind = 0;
+    t.upgrade = 0;
     txs.push_back(t);
     if (txs.size() > open_max) open_max = txs.size();
   endfunction
@@ -399,6 +408,9 @@ module tb_cache_home
     gnt_shown = 0;
     txs[i].phase = PH_ACK;
     txs[i].grant_cyc = cyc;
+    txs[i].upgrade = held(line);
+    while (ma_log.size() > 0 && ma_log[0].cyc < cyc - 8) void'(ma_log.pop_front());
+    ma_log.push_back('{cyc, set_of(line), !txs[i].err});
     grant_log.push_back('{cyc, -1, line, txs[i].err});
     st_grants++;
     if (txs[i].err) begin
@@ -445,6 +457,8 @@ module tb_cache_home
     snp_log.push_back('{cyc, line, kind});
     txs[i].snoop_cyc = cyc;
     clear_cyc[line] = cyc;
+    while (ma_log.size() > 0 && ma_log[0].cyc < cyc - 8) void'(ma_log.pop_front());
+    ma_log.push_back('{cyc, set_of(line), 1'b0});
     events[EV_SNOOP]++;
     st_snoops++;
   endfunction

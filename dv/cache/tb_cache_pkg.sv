@@ -206,6 +206,14 @@ package tb_cache_pkg;
   miss_rec_t miss_pend[$];
   int fill_set_now = -1;
 
+  // grants and snoops by the cycle they entered the maintenance pipeline (MA)
+  typedef struct {
+    int cyc;
+    int set;
+    bit fill;
+  } ma_rec_t;
+  ma_rec_t ma_log[$];
+
   // load results kept for the directed tests
   typedef struct {
     int port;
@@ -335,6 +343,7 @@ package tb_cache_pkg;
       for (int t = 0; t < TAGS; t++) fill_hist[t].delete();
       miss_pend.delete();
       deferred.delete();
+      ma_log.delete();
       atom_active = 0;
       drops_since_clear = 0;
       drop_due = NEVER;

@@ -65,6 +65,13 @@ module tb_cache_store
   function automatic void transfer(entry_t e, int lane);
     longint line = longint'(e.dw >> DW_IN_LINE_W);
     bit written = 0;
+    foreach (ma_log[i]) begin
+      if ((ma_log[i].cyc == cyc - 1 || ma_log[i].cyc == cyc - 2) && ma_log[i].set == set_of(line))
+        fail($sformatf("lane %0d transferred to set %0d in M%0d of a grant or snoop of that set", lane, set_of(line),
+                       cyc - ma_log[i].cyc - 1));
+      if (ma_log[i].cyc == cyc - 3 && ma_log[i].fill)
+        fail($sformatf("lane %0d transferred in the fill cycle of a grant", lane));
+    end
     if (owner_of(line) == OWN_CACHE) begin
       for (int i = 0; i < 8; i++) if (e.mask[i]) global_put_byte(longint'({e.dw, 3'b000}) + i, e.data[8*i+:8]);
       events[EV_STORE]++;

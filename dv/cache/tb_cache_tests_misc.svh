@@ -116,8 +116,7 @@
     reg_expect(L1R_ERR_STATUS, 32'h3, "error status after a second drop");
     reg_expect(L1R_ERR_LINE_LO, 32'(x), "line of the first drop kept, low");
     reg_write(L1R_ERR_STATUS, 32'h3);
-    tick(2);
-    if (l1d_err) fail("l1d_err high after the status was cleared");
+    if (l1d_err) fail("l1d_err high in the cycle after the clearing write");
     reg_expect(L1R_ERR_STATUS, 0, "error status after the clear");
     if (drops != 2) fail($sformatf("%0d drops, expected 2", drops));
 
@@ -218,6 +217,8 @@
     quiet();
     reg_expect(L1R_LR_HOLD, LR_HOLD_RESET, "LR_HOLD after reset");
     reg_expect(L1R_ERR_STATUS, 0, "ERR_STATUS after reset");
+    reg_expect(L1R_ERR_LINE_LO, 0, "ERR_LINE_LO after reset");
+    reg_expect(L1R_ERR_LINE_HI, 0, "ERR_LINE_HI after reset");
     reg_expect(L1R_BUILD, build, "BUILD");
     for (int a = L1R_CNT_LOAD_HITS; a <= L1R_CNT_SNOOP_DIRTY; a += 4) reg_expect(8'(a), 0, "counter after reset");
     foreach (offsets[i]) begin

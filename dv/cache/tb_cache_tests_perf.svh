@@ -95,9 +95,11 @@
       foreach (u_home.acq_log[k]) if (u_home.acq_log[k].line == x) first = u_home.acq_log[k].first_valid;
       if (req < 0 || first < 0) fail("no miss or no acquire");
       if (first - (req + 2) > worst) worst = first - (req + 2);
-      if (first > req + 4) fail($sformatf("GetS of line %h in cycle %0d, load response in %0d", x, first, req + 2));
+      // a lone miss sends its GetS in N+3, a second new MSHR of the same cycle may go first
+      if (first != req + 3 && !(i % 4 == 3 && first == req + 4))
+        fail($sformatf("GetS of line %h first valid in cycle %0d for a miss requested in %0d", x, first, req));
     end
-    $display("GetS latency: at most %0d cycles after the load response", worst);
+    $display("GetS latency: at most %0d cycles after the load response (N+3 for a lone miss)", worst);
   endtask
 
   // fill port no later than three cycles after a grant with a clean victim
