@@ -55,7 +55,7 @@ module tb_cache_chk
   int writebacks = 0;
   int wbacks = 0;
 
-  // in reset every ready and valid is low; out of it no control output is unknown
+  // ready and valid levels in and after reset
   always @(negedge clk) begin
     if (rst_n === 1'b0) begin
       reset_cycles++;

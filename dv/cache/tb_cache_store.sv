@@ -116,7 +116,7 @@ module tb_cache_store
     rng_stream = RNG_TEST;
   endtask
 
-  // payloads stay on their lanes until taken; lane 1 only beside lane 0
+  // payloads stay on their lanes until taken, lane 1 only beside lane 0
   task automatic at_fall();
     rng_stream = RNG_STORE;
     shown[0] = live && lane_q.size() > 0 && (lane_q[0].on || (!hold && lane_q[0].visible <= cyc));

@@ -76,7 +76,7 @@
     sweep();
   endtask
 
-  // GetS no later than two cycles after the response of the load that missed
+  // GetS in the cycle after the response of the load that missed
   task automatic test_lat_gets();
     int worst = -100;
     quiet();

@@ -185,7 +185,7 @@
     sweep();
   endtask
 
-  // a line in S leaves silently; the home still lists the cache and snoops it, or serves its new GetS
+  // a line in S leaves silently, and the home still lists the cache as a sharer
   task automatic test_race_silent_evict_s();
     longint x;
     int since;
