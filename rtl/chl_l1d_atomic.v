@@ -148,7 +148,6 @@ module chl_l1d_atomic (
 
   // step and ownership
   reg at_flight;
-  reg at_ask;
   reg at_wait;
   reg [MSHR_TAG_W-1:0] at_wait_id;
   reg at_step_m2;
@@ -195,8 +194,9 @@ module chl_l1d_atomic (
   wire sc_fail_m1 = step_m1 & at_sc & ~(mt_at_owned_m1 & at_step_write);
   wire own_m1 = step_m1 & ~mt_at_owned_m1 & ~at_sc;
 
-  // ownership through the mshrs
-  assign at_acq_valid = own_m1 | at_ask;
+  // ownership through the mshrs. a retry runs the whole step again, because the line may have
+  // arrived in the meantime and must not be acquired while it is present
+  assign at_acq_valid = own_m1;
   assign at_acq_line  = at_line;
 
   wire own_taken = at_acq_valid & (ms_at_own == OWN_TAKEN);
@@ -214,7 +214,6 @@ module chl_l1d_atomic (
       at_busy <= 1'b0;
       at_step_valid <= 1'b0;
       at_flight <= 1'b0;
-      at_ask <= 1'b0;
       at_wait <= 1'b0;
       at_step_m2 <= 1'b0;
       at_write_next <= 1'b0;
@@ -224,9 +223,8 @@ module chl_l1d_atomic (
     end else begin
       at_run <= 1'b1;
       at_busy <= (at_busy & ~l1at_rsp_valid) | req_fire;
-      at_step_valid <= (at_step_valid & ~mt_at_accept) | req_fire | fill_ready;
+      at_step_valid <= (at_step_valid & ~mt_at_accept) | req_fire | fill_ready | own_retry;
       at_flight <= (at_flight & ~mt_at_m1) | (at_step_valid & mt_at_accept);
-      at_ask <= own_retry;
       at_wait <= (at_wait & ~fill_seen) | own_taken;
       at_step_m2 <= step_done_m1;
       at_write_next <= step_done_m1 & at_step_write;
