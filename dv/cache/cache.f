@@ -3,6 +3,8 @@
 ../checkers/chl_l1d_ldpipe_chk.sv
 ../checkers/chl_l1d_tags_chk.sv
 ../checkers/chl_l1d_data_chk.sv
+../checkers/chl_l1d_atomic_chk.sv
+../checkers/chl_l1d_regs_chk.sv
 +incdir+../../rtl/include
 +incdir+.
 tb_cache_pkg.sv

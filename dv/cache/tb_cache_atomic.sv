@@ -167,8 +167,12 @@ module tb_cache_atomic
     if (l1at_rsp_valid) begin
       if (!busy) fail("atomic response with no request outstanding");
       else begin
-        if (cyc < t_req + 6)
-          fail($sformatf("atomic request of cycle %0d answered in %0d, before A+6", t_req, cyc));
+        int earliest = l1at_rsp_err ? t_req + 1 : (cur.kind == ATOM_SC && l1at_rsp_sc_fail) ? t_req + 4 : t_req + 6;
+        if (cyc < earliest)
+          fail($sformatf("atomic kind %0d of cycle %0d answered in %0d, before A+%0d", cur.kind, t_req, cyc,
+                         earliest - t_req));
+        if ((l1at_rsp_err || cur.kind == ATOM_SC) && l1at_rsp_data != 0)
+          fail($sformatf("atomic kind %0d answered with data %h, not 0", cur.kind, l1at_rsp_data));
         respond();
         busy = 0;
         atom_active = 0;
