@@ -185,7 +185,7 @@ The training indices are registered one-hot, which keeps their decode off the pa
 RAM wrapper
 -----------
 
-``chl_ram_1r1w`` has one read port, whose data is valid in the cycle after the address, and one write port. An array of 4,096 bits or less is built from flops. A larger one is mapped to the 128-by-64 register-file macro of the ASAP7 platform, with as many entries packed into a 64-bit row as fit, each written through its own slice of the bit mask. The full-size table (1,024 entries of 8 bits) fills one macro, and the reduced build (64 entries) uses flops. Shapes that do not fill one macro exactly stop the elaboration. The simulation model of the macro is in ``dv/ram`` and returns unknown data for bits written in the cycle of a read of the same row. Synthesis treats the macro as a black box with its Liberty timing.
+``chl_ram_1r1w`` has one read port, whose data is valid in the cycle after the address, and one write port with a write enable for each byte (``wmask``, one bit for every started byte of the width). An array of 4,096 bits or less is built from flops. A larger one is mapped to the 128-by-64 register-file macro of the ASAP7 platform in one of two ways. A narrow array packs as many entries into a 64-bit row as fit, each written through its own slice of the bit mask. A 64-bit array whose depth is a multiple of 128 is split over several macros by its upper address bits, with the byte enables widened into the bit mask, and the read data is taken from the macro that the registered upper address bits name. The predictor's full-size table (1,024 entries of 8 bits) fills one macro, and each bank of the full-size L1 data cache (512 doublewords) takes four. The reduced build's table (64 entries) and the small cache's banks use flops. Shapes that fit neither mapping stop the elaboration. The simulation model of the macro is in ``dv/ram`` and returns unknown data for bits written in the cycle of a read of the same row. Synthesis treats the macro as a black box with its Liberty timing.
 
 Commit and store buffer
 -----------------------
