@@ -252,6 +252,7 @@
       "lat_gets": test_lat_gets();
       "lat_fill": test_lat_fill();
       "lat_snoop": test_lat_snoop();
+      "two_misses": test_two_misses();
       "random": test_random(0);
       "random_errors": test_random(1);
       "random_stalls": test_random(2);

@@ -159,3 +159,28 @@
     $display("snoop response: at most %0d cycles after the snoop", worst);
     sweep();
   endtask
+
+  // two misses in one cycle: one line shares an MSHR, two lines take two
+  task automatic test_two_misses();
+    quiet();
+    for (int i = 0; i < 8; i++) begin
+      longint x = fresh(urand(0, L1D_SETS - 1));
+      longint y = i % 2 ? fresh(urand(0, L1D_SETS - 1)) : x;
+      int tags[2] = '{-1, -1};
+      ld_log.delete();
+      ld_logging = 1;
+      u_load0.push_at(cyc + 1, addr_at(x, 0), SIZE_DOUBLE);
+      u_load1.push_at(cyc + 1, addr_at(y, 32), SIZE_DOUBLE);
+      wait_idle();
+      ld_logging = 0;
+      foreach (ld_log[k]) if (tags[ld_log[k].port] < 0 && ld_log[k].status == L1_MISS) tags[ld_log[k].port] = ld_log[k].tag;
+      if (tags[0] < 0 || tags[1] < 0 || ld_log[0].cyc != ld_log[1].cyc) fail("the two loads did not miss in one cycle");
+      if (x == y && (tags[0] != tags[1] || acquires(x) != 1))
+        fail($sformatf("two misses of line %h in one cycle: tags %0d and %0d, %0d acquires", x, tags[0], tags[1],
+                       acquires(x)));
+      if (x != y && (tags[0] == tags[1] || acquires(x) != 1 || acquires(y) != 1))
+        fail($sformatf("misses of two lines in one cycle: tags %0d and %0d", tags[0], tags[1]));
+    end
+    $display("two misses in one cycle: one MSHR for one line, two for two lines");
+    sweep();
+  endtask
