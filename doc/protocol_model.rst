@@ -2,7 +2,8 @@ Protocol models
 ===============
 
 The ordering and replay protocol of the LSQ is checked with two Murphi models
-in ``dv/model``. The message model (``chl_msg.m``) follows every message
+in ``dv/model``, and the coherence protocol of the L1 data cache with two more
+(`Cache message model`_). The message model (``chl_msg.m``) follows every message
 between the unit and its neighbours at the smallest size where requests
 collide, with no notion of cycles. The pipeline model (``chl_pipe.m``) steps
 the unit cycle by cycle with its LQ, SQ and store-buffer tables, the load
@@ -452,3 +453,339 @@ remote write from the line's state at the start of the cycle.
    value and reports nothing.
 #. Cycle 7: the fence executes and finds no marked load.
 #. L0 retires with S0's data, although the remote write precedes the fence.
+
+Cache message model
+-------------------
+
+The MESI protocol between the L1 data cache and the L2 home is checked with a
+Murphi model of its messages, run by ``make model`` with the LSQ models. It
+holds two caches and the home with its directory, all for one line, and has no
+notion of cycles. Rumur explores it exhaustively with deadlock detection on
+states that have no enabled step.
+
+Message model contents
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each cache holds its line state (M, E, S or I) with the data of its copy, at
+most one acquire (GetS, or GetM with or without a copy in S), and at most one
+writeback entry (PutM with data, or PutE) that waits for its WbAck. An acquire
+requested while the line is in the writeback entry is held and sent when the
+WbAck arrives. The free actions of a cache are:
+
+* a load, which reads a copy in M, E or S and otherwise requests GetS unless
+  an acquire is outstanding;
+* a store, which writes a copy in E or M (the line becomes M) and otherwise
+  requests GetM, unless an acquire is outstanding. A store to a line with a
+  GetS outstanding waits for that grant;
+* an eviction in every valid state, including S with a GetM outstanding. M
+  sends PutM with the data, E sends PutE, and S leaves silently.
+
+The cache answers grants, snoops and WbAcks as the table below states. A grant
+is installed and acknowledged in one step, and a snoop changes the line and
+sends its response in one step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - Line
+     - Action and answer
+   * - grant S or E
+     - I, or S with GetM outstanding
+     - installs the granted state with the grant's data, sends GrantAck
+   * - grant with error
+     - any
+     - installs nothing (a copy in S stays), sends GrantAck
+   * - ToS
+     - M
+     - line to S, held and dirty with the data
+   * - ToS
+     - E or S
+     - line to S, held and clean
+   * - ToI
+     - M
+     - line to I, held and dirty with the data
+   * - ToI
+     - E, or S with or without a GetM outstanding
+     - line to I, held and clean. A GetM stays outstanding and its grant
+       brings the data
+   * - ToS or ToI
+     - I, in the writeback entry
+     - held, dirty with the entry's data for PutM, clean for PutE. The entry
+       is not changed and answers every snoop the same way until its WbAck
+   * - ToS or ToI
+     - I, not in the writeback entry
+     - not held, whether or not an acquire is outstanding
+   * - WbAck
+     - writeback outstanding
+     - frees the entry and sends an acquire held behind it
+
+The home keeps the memory copy and a directory of one owner (a cache in E or
+M) and a set of sharers. It serves one acquire at a time. For a GetS it snoops
+the owner with ToS, for a GetM it snoops the owner and every listed sharer
+with ToI, never the requester, and it grants once every response has arrived.
+A response that is held and dirty writes memory. After ToS a cache that
+answered held is listed as a sharer and one that answered not held is
+removed, and after ToI the cache is removed. A grant always carries memory.
+The home may grant S to any GetS, E to a GetS when no other cache is listed,
+E to every GetM, and an error to any acquire. An E grant makes the requester
+the owner and clears the sharers, an S grant adds the requester, and an error
+grant changes nothing. The home snoops no cache between a grant to it and its
+GrantAck, but it may start other transactions, including another acquire of
+that cache. It takes GrantAcks, snoop responses and writebacks at any time.
+A writeback from the listed owner removes the owner, and a PutM writes
+memory. A writeback from any other cache is stale and changes nothing. Every
+writeback gets a WbAck.
+
+Each cache has its own seven channels (acquire, grant, GrantAck, snoop, snoop
+response, writeback and WbAck). Each channel is in order, and no channel is
+ordered against another. A sender waits while a channel is full, so a full
+GrantAck or response channel holds back the grant or snoop behind it. A
+message that its receiver's state does not expect stops the run with an error:
+a grant without an acquire, a GetS grant to a line already held or an S grant
+to a GetM, a WbAck without a writeback, a GrantAck without a grant, a snoop
+response without a snoop, an acquire from the owner and a response "not held"
+from the owner.
+
+Message model sizes
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Caches
+     - two, one line
+   * - Acquires
+     - one outstanding per cache
+   * - Writeback entries
+     - one per cache
+   * - Channels
+     - seven per cache, three messages deep
+   * - Data
+     - a version number from 0 to 3, advanced by one (modulo 4) by every
+       store
+
+Message model checks
+~~~~~~~~~~~~~~~~~~~~
+
+Every store writes the next version, and the model keeps the latest one.
+
+* Single writer or multiple readers: when a cache holds the line in M or E,
+  the other cache holds it in I.
+* The directory lists every copy: a cache in M or E is the owner, and a cache
+  in S is a sharer or the owner.
+* Data: every load returns the latest version. Every dirty snoop response,
+  every PutM from the owner and every grant with data carry the latest
+  version.
+* Every acquire gets exactly one grant, every grant exactly one GrantAck and
+  every writeback exactly one WbAck, counted over the channels and the home's
+  transaction. An acquire is held only behind a writeback entry.
+* Deadlock: no reachable state is without an enabled step. A load of a valid
+  copy is always enabled, so this finds only states in which both caches
+  wait. The progress properties find a single cache that can no longer
+  proceed.
+* Progress: from every reachable state, each cache can reach a state in which
+  it completes a load (a copy in M, E or S) and one in which it completes a
+  store (a copy in M or E). These are Rumur liveness properties.
+
+Cover points confirm that the races are reached: an acquire held behind its
+line's WbAck, a store upgrading a copy in S, an eviction of S with its GetM
+outstanding, a snoop invalidating S with its GetM outstanding, a GetM grant
+replacing the copy in S, a GetS granted E, an error grant, snoops answered
+from a PutM and from a PutE entry, a writeback entry answering a second snoop,
+a snoop meeting an acquire held behind the writeback, a snoop finding an
+acquire outstanding and no copy, an acquire from a listed sharer, the owner's
+writeback arriving while its snoop is outstanding, stale PutM and PutE
+dropped, a snoop waiting for a GrantAck, and a full GrantAck channel holding
+back a grant.
+
+Left out of the message model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has one line, so victims of other lines, the sharing of the
+writeback entries between lines, the in-order WbAck of several entries and a
+grant's wait for a free writeback entry are not checked. Also left out are
+more than two caches, MSHR merging, the error record after an error grant
+(a later load acquires again), the coherence notices to the LSQ, atomics and
+the reservation, the LR hold and the grant hold, and every cycle (the cache's
+pipeline model covers timing). The home sends ToS only to the owner, so the
+answer of a line in S to ToS is never exercised. The progress properties
+state that a load and a store can complete, not that a waiting store will
+complete under every order of events, which is left to the grant hold and
+the pipeline model of the cache. A copy that is stale by a multiple of four stores is not told apart from
+a current one, but a copy that is one store behind is, and the model reaches
+that case first.
+
+Message rules
+~~~~~~~~~~~~~
+
+The specification must state each of these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rule
+     - Statement
+   * - R16
+     - Every grant without error carries the whole line, also a GetM grant to
+       a cache listed as a sharer, and the install writes it over a copy in S.
+       The copy may have left by a silent eviction or a snoop while the GetM
+       was outstanding.
+   * - R17
+     - The home grants E to a GetS only when no other cache is listed as
+       owner or sharer. A sharer that evicted its copy silently still counts,
+       because the directory cannot tell.
+   * - R18
+     - The home sends no snoop to a cache between a grant to it and its
+       GrantAck. Other transactions, and a new acquire from that cache, are
+       not held back.
+   * - R19
+     - Every grant is acknowledged, an error grant included. An error grant
+       changes no directory entry of the requester, and the holders removed
+       by the snoops of its GetM stay removed.
+   * - R20
+     - A PutM or PutE from a cache that is not the listed owner is stale. It
+       is acknowledged, its data is dropped and the directory is not changed,
+       so a cache listed as a sharer stays listed.
+   * - R21
+     - The home may take a writeback during a transaction, also from an owner
+       that it has snooped. The response that follows is taken as usual. The
+       model also passes with a home that takes writebacks only between
+       transactions.
+   * - R22
+     - A snoop of a line in the writeback buffer is answered from the buffer
+       as if the line were held, dirty with the data for PutM and clean for
+       PutE. Every snoop is answered this way until the WbAck, and the entry
+       is not changed. A cache that answered ToS from the buffer is listed as
+       a sharer. The model also passes when later snoops are answered "not
+       held", but that needs a state bit per entry.
+   * - R23
+     - The cache accepts snoops whatever its MSHRs hold. A line with an
+       acquire outstanding and no copy answers "not held", and a copy in S
+       with a GetM outstanding is invalidated and answers held and clean.
+   * - R24
+     - An acquire of a line in the writeback buffer is sent only after that
+       entry's WbAck, so the home never receives an acquire from the listed
+       owner. The cache accepts a WbAck in every cycle.
+   * - R25
+     - A line in S is evicted silently. The home never sees a PutS.
+   * - R26
+     - A response "not held" from the listed owner and an acquire from the
+       listed owner are illegal, and the home's checkers flag them.
+
+Message model results
+~~~~~~~~~~~~~~~~~~~~~
+
+Measured with the verifier options of ``make model`` (deadlock detection on
+states with no enabled step, no state packing) on the 8-core build machine at
+a load average of 6:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time (s)
+     - Result
+   * - cache message model
+     - 171,904
+     - 3
+     - pass, all cover points reached, progress properties hold
+
+Message counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The model with the rules above passed at its first complete run. Each trace
+below was found by the model with the rule named removed, and each is the
+sequence of a directed test. Caches are named A and B, versions v0 to v3.
+
+Snoop before the GrantAck (R18)
+'''''''''''''''''''''''''''''''
+
+#. A and B miss on loads and send GetS.
+#. The home serves A, which is alone, and grants E.
+#. The home serves B and snoops A with ToS before A's GrantAck.
+#. The grant has not reached A, which has a GetS outstanding and no copy, so
+   A answers "not held".
+#. A installs E. The home drops A from the directory, which now misses A's
+   exclusive copy, and can grant B another one.
+
+Writeback entry answering "not held" (R22)
+''''''''''''''''''''''''''''''''''''''''''
+
+#. A and B send GetS. A is granted E, installs it and stores v1 (M).
+#. A evicts the line, and its PutM with v1 waits in the writeback channel.
+#. The home serves B and snoops A with ToS.
+#. A answers "not held" from its writeback entry. The home keeps memory at v0
+   and grants B S with v0, which is stale. (With the home's check of R26 in
+   place, the run stops one step earlier at the owner's "not held".)
+
+Acquire not held behind the writeback (R24)
+'''''''''''''''''''''''''''''''''''''''''''
+
+#. A sends GetS, is granted E and installs it.
+#. A evicts the line with PutE, then misses on a load and sends GetS at once.
+#. The home takes the GetS before the PutE, from a cache that it still lists
+   as the owner, which R26 flags. Without that check the home grants A S
+   while it still lists A as the owner.
+
+Snoop refused while an acquire is outstanding (R23)
+'''''''''''''''''''''''''''''''''''''''''''''''''''
+
+#. A sends GetS and B sends GetM. A is granted S and installs it.
+#. A stores, sends GetM for its copy in S, and evicts S silently.
+#. The home serves B's GetM and snoops A, still a listed sharer, with ToI.
+#. A does not accept the snoop while its GetM is outstanding. The home waits
+   for A's response and A waits for the home, so no step is enabled.
+
+Grant without data to a listed sharer (R16)
+'''''''''''''''''''''''''''''''''''''''''''
+
+#. A sends GetS, is granted S and installs it.
+#. A stores, sends GetM for its copy in S, and evicts S silently.
+#. The home sees a GetM from a listed sharer and grants E without data.
+#. A has no copy to make E.
+
+E granted over a listed sharer (R17)
+''''''''''''''''''''''''''''''''''''
+
+#. A and B send GetS. A is granted S and installs it.
+#. The home serves B and, seeing no owner, grants E and clears the sharers.
+   The directory no longer lists A's copy in S, and B is about to install E
+   beside it.
+
+Stale writeback taken (R20)
+'''''''''''''''''''''''''''
+
+#. A sends GetS and B GetM. A is granted E, stores v1 and evicts it with PutM
+   v1, then misses on a load (GetS held behind the writeback entry).
+#. The home serves B's GetM and snoops A with ToI. A answers from its entry,
+   dirty with v1, and the home grants B E with v1.
+#. B stores v2 and evicts it with PutM v2, which the home takes from its
+   owner, so memory holds v2.
+#. The home then takes A's PutM v1 as if it came from the owner, so memory
+   holds v1 again.
+#. A's WbAck releases its GetS, and the home grants S with v1, which is
+   stale.
+
+Error grant without GrantAck (R19)
+''''''''''''''''''''''''''''''''''
+
+#. A sends GetS and B GetM. A is granted S and installs it.
+#. A stores, sends GetM for its copy in S, and evicts S silently.
+#. The home answers A's GetM with an error grant, and A sends no GrantAck.
+#. A misses on a load and sends GetS. The home serves B's GetM and must snoop
+   A, still a listed sharer, but waits for A's GrantAck, which never comes.
+   A's GetS waits behind B's transaction, so no step is enabled.
+
+Eviction of S with PutS (R25)
+'''''''''''''''''''''''''''''
+
+#. A sends GetS, is granted S and installs it.
+#. A stores and sends GetM for its copy in S.
+#. A evicts S with a PutS, which waits in the writeback channel.
+#. The home serves the GetM, grants E and lists A as owner. A installs E.
+#. The home takes the PutS from its owner and removes A, which holds E.

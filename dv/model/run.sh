@@ -13,6 +13,7 @@ mkdir -p "$out" || exit 1
 models=(
   "chl_msg --deadlock-detection stuck --pack-state off"
   "chl_pipe --deadlock-detection stuttering --pack-state off"
+  "chl_l1d_msg --deadlock-detection stuck --pack-state off"
 )
 
 for entry in "${models[@]}"; do
