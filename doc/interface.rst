@@ -1031,13 +1031,16 @@ Directory rules
 
 The cache relies on the L2 to keep these rules:
 
-* every acquire gets exactly one grant, which carries the whole line. A GetS is granted S, or E when no other cache holds the line. A GetM is granted E;
+* every acquire gets exactly one grant, which carries the whole line, also a GetM grant to a cache that the directory lists as a sharer. A GetS is granted S, or E when no other cache is listed as owner or sharer (a sharer that evicted its copy silently still counts). A GetM is granted E;
 * the L2 serves one transaction of a line at a time. It snoops every other cache that its directory lists for the line (ToS to an owner for a GetS, ToI to the owner and every sharer for a GetM), takes their responses and then grants;
 * the L2 sends no snoop of a line to a cache between its grant of that line to the cache and the GrantAck;
 * the L2 accepts GrantAcks, snoop responses and writebacks without waiting for the cache to accept a snoop or a grant;
-* writebacks are acknowledged in the order they were transferred. A PutM or PutE from a cache that the directory does not list as the owner of the line is stale and is acknowledged with its data dropped;
+* writebacks are acknowledged in the order they were transferred. A PutM or PutE from a cache that the directory does not list as the owner of the line is stale and is acknowledged with its data dropped and the directory unchanged. The L2 may take a writeback in the middle of a transaction of its line, also from an owner that it has snooped, and then takes the snoop response that follows as usual;
+* every grant is acknowledged, an error grant included, and an error grant changes no directory entry of the requester;
 * an acquire from a cache that the directory still lists as a sharer (after a silent eviction of S) is served like any other;
 * a grant names an MSHR that sent an acquire and has no grant yet, and a WbAck comes only with a writeback outstanding. Anything else is illegal use of the port, which the bound checkers flag.
+
+The cache in turn accepts snoops whatever its MSHRs hold, never sends an acquire of a line while the line is in its writeback buffer (so the L2 never receives an acquire or a "not held" response from the owner it lists), and takes a WbAck in every cycle. The message model of :doc:`protocol_model` checks these rules together.
 
 Line states and events
 ~~~~~~~~~~~~~~~~~~~~~~
