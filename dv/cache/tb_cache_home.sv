@@ -485,6 +485,8 @@ module tb_cache_home
     if (srsp_dirty) events[EV_SNOOP_DIRTY]++;
     if (srsp_dirty && !srsp_held) fail($sformatf("snoop response for line %h dirty but not held", line));
     if (!srsp_dirty && srsp_data != 0) fail($sformatf("clean snoop response for line %h with data", line));
+    if (!srsp_held && owner_of(line) == OWN_CACHE)
+      fail($sformatf("snoop of line %h answered not held by the cache that the directory lists as its owner", line));
     if (r.present_hs && !srsp_held)
       fail($sformatf("snoop of line %h in cycle %0d answered not held, but the cache holds the line", line, r.cyc));
     if (srsp_held && !r.present_hs && !r.wb_hs && !wb_pending(line))
