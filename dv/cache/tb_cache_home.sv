@@ -175,6 +175,7 @@ module tb_cache_home
   int pct_wb_stall = 10;
   int pct_shared = 30;
   int pml_err_grant = 0;
+  int pct_chase = 0;
   bit acq_hold = 0;
   bit gnt_hold = 0;
   bit gack_hold = 0;
@@ -354,7 +355,10 @@ module tb_cache_home
         end
       if (!found)
         fail($sformatf("eviction notice for line %h without a grant of another line of its set two cycles before", line));
-      if (owner_of(line) == OWN_CACHE) wb_expect[line] = (wb_expect.exists(line) ? wb_expect[line] : 0) + 1;
+      if (owner_of(line) == OWN_CACHE) begin
+        wb_expect[line] = (wb_expect.exists(line) ? wb_expect[line] : 0) + 1;
+        if (gen_harts && pct(pct_chase)) void'(hart(line, pct(50)));
+      end
     end
     present[line] = 0;
     clear_cyc[line] = cyc;

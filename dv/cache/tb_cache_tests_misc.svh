@@ -34,6 +34,7 @@
     u_home.pct_srsp_stall = 15;
     u_home.pct_wb_stall = 15;
     u_home.pct_shared = 30;
+    u_home.pct_chase = 30;
   endfunction
 
   // mode 1 adds error grants, mode 2 long stalls of single channels
