@@ -913,7 +913,7 @@ A request needs the bank of every doubleword that it touches inside its line. Ev
    * - 3 error
      - the line is not valid and an MSHR holds an error record of it
 
-The response is output exactly two cycles after the request transfer. ``rsp_tag`` is 0 on a hit and has no meaning with status 2 or 3, and ``rsp_data`` is kept from the previous response on a miss. Two misses of one line in one cycle share one MSHR and get the same tag. When both pipes need a new MSHR for two lines in one cycle, pipe 0 takes the first free one. A miss with tag T is followed by exactly one raise of ``l1fill_valid`` with ``l1fill_tag`` = T, in the request cycle or later: an MSHR stays matchable in the cycle of its fill and the cycle after it, so a miss of a load accepted before the tags change merges into it. An MSHR that is filled or turned into an error record raises the fill port in the cycle of its fill, so every load waiting on it reissues. No line is acquired while it is valid in the cache, and no two MSHRs hold one line.
+The response is output exactly two cycles after the request transfer. ``rsp_tag`` is 0 on a hit and has no meaning with status 2 or 3, and ``rsp_data`` is kept from the previous response on a miss. Two misses of one line in one cycle share one MSHR and get the same tag. When both pipes need a new MSHR for two lines in one cycle, pipe 0 takes the first free one. A miss with tag T is followed by exactly one raise of ``l1fill_valid`` with ``l1fill_tag`` = T, in the request cycle or later: an MSHR stays matchable in the cycle of its fill and the cycle after it, so a miss of a load accepted before the tags change merges into it. An MSHR that is filled or turned into an error record raises the fill port in the cycle of its fill, so every load waiting on it reissues. No line is acquired while it is valid in the cache, and no two MSHRs hold one line. A new miss takes a free MSHR, lowest number first, and otherwise an error record. An MSHR is not taken again before the GrantAck of its last grant has been transferred, and an error record is not taken in the cycle after its error grant's fill, because a load that took it then would count that fill as its own.
 
 Store lanes are ready from a register. ``l1st0_ready`` is high in a cycle when the cache holds the line of the lane 0 payload in E or M, has looked it up since the last change of any tag of its set, holds no maintenance operation of its set in MA or M0 of the previous cycle, and writes nothing else in its bank in this cycle. ``l1st1_ready`` needs the same for its payload and also ``l1st0_ready`` and a bank other than lane 0's. A payload is looked up through the shared tag port in a cycle in which M0 is empty, and both lanes are looked up together when they hold one line, so a lane can be ready in the cycle after its payload appears. After a two-lane transfer the two new payloads wait at least one cycle. A payload whose line is not held exclusively gets an MSHR with GetM and is looked up again after the grant. While the line has a GetS outstanding, the GetM waits for its fill. A payload on a line that has an error record is accepted and dropped (below).
 
@@ -1224,7 +1224,7 @@ Requests that meet
    * - two load misses of one line in one cycle
      - one MSHR, the same tag on both responses
    * - load misses and a store lane or atomic asking for an MSHR in one cycle
-     - the loads are served first, the other asks again
+     - the loads take MSHRs first (pipe 0, pipe 1, store lanes, atomic unit), and a request that finds none left looks its line up again. A request for the line of a load miss of the same cycle looks its line up again as well
    * - a load of a line in the M2 (fill cycle) of its grant
      - refused, because the fill writes every bank of the set
    * - a load of a line in M0 or M1 of its grant
