@@ -374,6 +374,8 @@ module tb_cache_home
     acq_valid_since = -1;
     if (id >= L1D_MSHRS) fail($sformatf("acquire with id %0d, past the MSHRs", id));
     if (id_busy[id]) fail($sformatf("acquire of line %h with id %0d while an acquire of that id has no fill", line, id));
+    if (gack_q[id].size() > 0)
+      fail($sformatf("acquire of line %h with id %0d before the GrantAck of that id's last grant", line, id));
     if (acq_kind == ACQ_GETS && held(line))
       fail($sformatf("GetS of line %h, which the cache holds since its fill", line));
     if (wb_open.exists(line) && wb_open[line] > 0)

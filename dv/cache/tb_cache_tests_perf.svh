@@ -57,6 +57,11 @@
     tick(L1D_MSHRS + 10);
     load(lines[L1D_MSHRS], 0);
     tick(10);
+    // from reset every MSHR is free, so the misses take them lowest first, pipe 0 ahead of pipe 1
+    foreach (ld_log[i])
+      if (i < L1D_MSHRS && ld_log[i].status == L1_MISS && ld_log[i].tag != i)
+        fail($sformatf("miss %0d (cycle %0d, pipe %0d) took MSHR %0d with every lower one in use", i, ld_log[i].cyc,
+                       ld_log[i].port, ld_log[i].tag));
     foreach (ld_log[i]) begin
       longint line = longint'(ld_log[i].addr >> LINE_OFF_W);
       if (line == lines[L1D_MSHRS]) begin
