@@ -484,6 +484,9 @@ module chl_l1d (
       .mt_fill_err_m2(mt_fill_err_m2),
       .mt_wb_valid(mt_wb_valid),
       .mt_wb_line(mt_wb_line),
+      .gack_valid(gack_valid),
+      .gack_ready(gack_ready),
+      .gack_id(gack_id),
       .ms_ev_getm(ms_ev_getm)
   );
 

@@ -31,6 +31,9 @@ module chl_l1d_mshr (
     mt_fill_err_m2,
     mt_wb_valid,
     mt_wb_line,
+    gack_valid,
+    gack_ready,
+    gack_id,
     ms_ev_getm
 );
   parameter L1D_SETS = 64;
@@ -72,6 +75,9 @@ module chl_l1d_mshr (
   input mt_fill_err_m2;
   input [L1D_WB_ENTRIES-1:0] mt_wb_valid;
   input [L1D_WB_ENTRIES*LINE_W-1:0] mt_wb_line;
+  input gack_valid;
+  input gack_ready;
+  input [MSHR_TAG_W-1:0] gack_id;
   output ms_ev_getm;
 
   localparam PICK_W = 2 * L1D_MSHRS;
@@ -103,6 +109,9 @@ module chl_l1d_mshr (
 
   // error records made by the fill of the last cycle
   reg [L1D_MSHRS-1:0] ms_error_new;
+
+  // grants whose GrantAck has not been transferred
+  reg [L1D_MSHRS-1:0] ms_unacked;
 
   // entry payload
   reg [L1D_MSHRS*LINE_W-1:0] ms_line;
@@ -192,7 +201,11 @@ module chl_l1d_mshr (
   // the store lanes, the atomic unit), and the counts depend on registers only, so they settle
   // while the lines are compared. An error record is not taken in the cycle after its fill,
   // because that fill fell in the request cycle of the new miss, which would count it as its own.
-  wire [PICK_W-1:0] cand_unrolled = {ms_error & ~ms_error_new, ~ms_busy};
+  // An id is not taken again before the GrantAck of its last grant has been transferred, so the L2
+  // never sees an acquire of an id whose grant it still waits to see acknowledged.
+  wire [PICK_W-1:0] cand_unrolled = {
+    ms_error & ~ms_error_new & ~ms_unacked, ~ms_busy & ~ms_unacked
+  };
 
   // at least one to four candidates below each bit
   wire [(PICK_LEVELS+1)*PICK_W-1:0] cand_seen_one;
@@ -403,6 +416,13 @@ module chl_l1d_mshr (
 
   // entry control update
   wire [L1D_MSHRS-1:0] ms_fill_sent = ms_sent & ms_fill_now;
+  reg  [L1D_MSHRS-1:0] ms_ack_now;
+
+  always @(*) begin
+    for (entry = 0; entry < L1D_MSHRS; entry = entry + 1) begin
+      ms_ack_now[entry] = gack_valid & gack_ready & (gack_id == entry[MSHR_TAG_W-1:0]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,6 +433,7 @@ module chl_l1d_mshr (
       ms_error <= {L1D_MSHRS{1'b0}};
       ms_offered <= {L1D_MSHRS{1'b0}};
       ms_error_new <= {L1D_MSHRS{1'b0}};
+      ms_unacked <= {L1D_MSHRS{1'b0}};
       ms_older <= {L1D_MSHRS * L1D_MSHRS{1'b0}};
       acq_valid <= 1'b0;
     end else begin
@@ -423,6 +444,7 @@ module chl_l1d_mshr (
       ms_filled <= ms_fill_sent & {L1D_MSHRS{~mt_fill_err_m2}};
       ms_error <= (ms_error & ~ms_new) | (ms_fill_sent & {L1D_MSHRS{mt_fill_err_m2}});
       ms_error_new <= ms_fill_sent & {L1D_MSHRS{mt_fill_err_m2}};
+      ms_unacked <= (ms_unacked | ms_fill_sent) & ~ms_ack_now;
       ms_older <= ms_older_next;
       if (acq_load) begin
         ms_offered <= acq_pick;

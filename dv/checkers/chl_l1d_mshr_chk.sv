@@ -32,6 +32,10 @@ module chl_l1d_mshr_chk (
     mt_wb_valid,
     mt_wb_line,
     ms_ev_getm,
+    gack_valid,
+    gack_ready,
+    gack_id,
+    ms_unacked,
     ms_waiting,
     ms_to_send,
     ms_sent,
@@ -81,6 +85,10 @@ module chl_l1d_mshr_chk (
   input [L1D_WB_ENTRIES-1:0] mt_wb_valid;
   input [L1D_WB_ENTRIES*LINE_W-1:0] mt_wb_line;
   input ms_ev_getm;
+  input gack_valid;
+  input gack_ready;
+  input [MSHR_TAG_W-1:0] gack_id;
+  input [L1D_MSHRS-1:0] ms_unacked;
   input [L1D_MSHRS-1:0] ms_waiting;
   input [L1D_MSHRS-1:0] ms_to_send;
   input [L1D_MSHRS-1:0] ms_sent;
@@ -110,6 +118,28 @@ module chl_l1d_mshr_chk (
   logic last_fill_valid;
   logic [MSHR_TAG_W-1:0] last_fill_id;
 
+  // grants whose GrantAck has not been transferred, from the ports
+  logic [L1D_MSHRS-1:0] unacked;
+  logic [L1D_MSHRS-1:0] ack_now;
+
+  always_comb begin
+    ack_now = (gack_valid && gack_ready) ? entry_bit(gack_id) : NO_ENTRY;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unacked <= '0;
+    else unacked <= (unacked | (ms_sent & (mt_fill_valid_m2 ? entry_bit(mt_fill_id_m2) : NO_ENTRY))) & ~ack_now;
+  end
+
+  a_unacked_follows_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) ms_unacked == unacked);
+
+  // an id is never acknowledged twice or before its fill
+  a_gack_for_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gack_valid && gack_ready |-> (ack_now & (unacked | (ms_sent & (mt_fill_valid_m2 ?
+      entry_bit(mt_fill_id_m2) : NO_ENTRY)))) != NO_ENTRY);
+
   // entries as the state shows them
   logic [L1D_MSHRS-1:0] busy;
   logic [L1D_MSHRS-1:0] pending;
@@ -126,7 +156,7 @@ module chl_l1d_mshr_chk (
     pending = ms_waiting | ms_to_send;
     fill_now = mt_fill_valid_m2 ? entry_bit(mt_fill_id_m2) : NO_ENTRY;
     fill_last = last_fill_valid ? entry_bit(last_fill_id) : NO_ENTRY;
-    candidate = ~busy | (ms_error & ~fill_last);
+    candidate = (~busy | (ms_error & ~fill_last)) & ~unacked;
     candidates = $countones(candidate);
     state_legal = 1'b1;
     lines_unique = 1'b1;
@@ -773,6 +803,10 @@ bind chl_l1d_mshr chl_l1d_mshr_chk #(
     .mt_wb_valid(mt_wb_valid),
     .mt_wb_line(mt_wb_line),
     .ms_ev_getm(ms_ev_getm),
+    .gack_valid(gack_valid),
+    .gack_ready(gack_ready),
+    .gack_id(gack_id),
+    .ms_unacked(ms_unacked),
     .ms_waiting(ms_waiting),
     .ms_to_send(ms_to_send),
     .ms_sent(ms_sent),

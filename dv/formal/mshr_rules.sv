@@ -113,6 +113,11 @@ module mshr_rules (
       .mt_fill_err_m2(mt_fill_err_m2),
       .mt_wb_valid(mt_wb_valid),
       .mt_wb_line(mt_wb_line),
+      // every GrantAck is taken in the cycle of its fill here, so no id waits for one. A later
+      // GrantAck only keeps the id from being taken again, which the cache testbench covers.
+      .gack_valid(mt_fill_valid_m2),
+      .gack_ready(1'b1),
+      .gack_id(mt_fill_id_m2),
       .ms_ev_getm(ms_ev_getm)
   );
 
@@ -487,6 +492,7 @@ module mshr_rules (
         assert (dut.ms_sent[entry] == (state_of(ref_state, entry) == REF_SENT));
         assert (dut.ms_filled[entry] == (state_of(ref_state, entry) == REF_FILLED));
         assert (dut.ms_error[entry] == (state_of(ref_state, entry) == REF_ERROR));
+        assert (!dut.ms_unacked[entry]);
         assert (state_of(ref_state, entry) <= REF_ERROR);
         assert (dut.ms_error_new[entry] == (state_of(
             ref_state, entry

@@ -19,3 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_pcidx?'*"
 
 // the tail pointers are exported for the bound allocation checker only
 lint_off -rule UNUSEDSIGNAL -file "*/chl_lsq.v" -match "*'alloc_?q_tail'*"
+
+// the grant's MSHR state and the lane lookup strobe are read by the bound cache checkers only
+lint_off -rule UNUSEDSIGNAL -file "*/chl_l1d.v" -match "*'ms_gnt_waiting'*"
+lint_off -rule UNUSEDSIGNAL -file "*/chl_l1d.v" -match "*'st_look_valid'*"
