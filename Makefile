@@ -65,9 +65,15 @@ TEST_COVERAGE :=
 test:
 	dv/run_tests.sh --jobs $(JOBS) --build $(BUILD)/test $(TEST_COVERAGE) $(TEST_SUITES)
 
-# merges the coverage files that make test left, so the list runs once
+# merges the coverage files that make test left, so the lists run once
+# each block is reported even when the other fails
 coverage:
-	dv/coverage/coverage.pl --build $(BUILD)/test --list dv/tests/tests.txt --out $(BUILD)/coverage
+	@status=0; \
+	dv/coverage/coverage.pl --block lsq --build $(BUILD)/test --list dv/tests/tests.txt --out $(BUILD)/coverage \
+	  || status=1; \
+	dv/coverage/coverage.pl --block l1d --build $(BUILD)/test --list dv/cache/tests.txt --out $(BUILD)/coverage_l1d \
+	  || status=1; \
+	exit $$status
 
 elab:
 	$(call elab_check,$(TOP),$(RTL_LIST),$(BUILD)/elab,$(RAM_MODELS),$(RAM_MACROS))

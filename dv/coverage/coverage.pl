@@ -1,8 +1,8 @@
 #!/usr/bin/env perl
-# usage: coverage.pl [--build DIR] [--list FILE] [--out DIR]
-# Merges the coverage files of the Verilator runs of the top-level test list, prints line and
-# branch figures of rtl/ by unit, applies the exclusions, checks the targets and the hits of
-# every cover point, and exits non-zero when a target, a point or a file is missing.
+# usage: coverage.pl [--block lsq|l1d] [--build DIR] [--list FILE] [--out DIR]
+# Merges the coverage files of the Verilator runs of a block's test list, prints line and
+# branch figures of the block's units of rtl/, applies the exclusions, checks the targets and the
+# hits of every cover point, and exits non-zero when a target, a point or a file is missing.
 use strict;
 use warnings;
 use File::Basename qw(basename dirname);
@@ -13,13 +13,29 @@ my $here = dirname(__FILE__);
 my $root = dirname(dirname($here));
 $root = "." if $root eq "";
 my $build = "$root/build/test";
-my $list = "$root/dv/tests/tests.txt";
-my $out = "$root/build/coverage";
-my $exclusions = "$here/exclusions.txt";
-my $points_file = "$here/cover_points.txt";
+my $block = "lsq";
+my ($list, $out);
 my $checkers = "$root/dv/checkers";
-GetOptions("build=s" => \$build, "list=s" => \$list, "out=s" => \$out)
+GetOptions("block=s" => \$block, "build=s" => \$build, "list=s" => \$list, "out=s" => \$out)
   or die "coverage.pl: bad arguments\n";
+
+# blocks: unit, testbench top and folder, RTL list, test list, cover points, exclusions, output
+my %blocks = (
+  lsq => { dut => "chl_lsq", top => "tb", bench => "dv/tb", rtl => "rtl/chl_lsq.f",
+    list => "dv/tests/tests.txt", points => "cover_points.txt", exclusions => "exclusions.txt",
+    out => "build/coverage" },
+  l1d => { dut => "chl_l1d", top => "tb_cache", bench => "dv/cache", rtl => "rtl/chl_l1d.f",
+    list => "dv/cache/tests.txt", points => "cover_points_l1d.txt", exclusions => "exclusions_l1d.txt",
+    out => "build/coverage_l1d" },
+);
+die "coverage.pl: unknown block $block\n" unless $blocks{$block};
+my %this = %{ $blocks{$block} };
+$list //= "$root/$this{list}";
+$out //= "$root/$this{out}";
+my $points_file = "$here/$this{points}";
+my $exclusions = "$here/$this{exclusions}";
+
+print "coverage of $this{dut} over the runs of ", $list =~ s{^\Q$root\E/}{}r, "\n";
 
 my $line_target = 90.0;
 my $branch_target = 90.0;
@@ -61,7 +77,7 @@ for my $source (glob("$root/rtl/*.v"), glob("$root/rtl/include/*.vh"), $list) {
 my @dat_files;
 my @missing;
 for my $run (@runs) {
-  my $file = "$build/verilator/tb/$run/coverage.dat";
+  my $file = "$build/verilator/$this{top}/$run/coverage.dat";
   if (-s $file) {
     open(my $fh, "<", $file) or die "coverage.pl: cannot read $file\n";
     my $head = <$fh> // "";
@@ -162,6 +178,30 @@ sub excluded {
   return undef;
 }
 
+# units of each block from its RTL list
+# Every file of rtl/ must belong to a block, and the RAM wrapper belongs to both.
+my %owner;
+for my $name (sort keys %blocks) {
+  my $path = "$root/$blocks{$name}{rtl}";
+  open(my $fh, "<", $path) or die "coverage.pl: cannot read $path\n";
+  while (my $line = <$fh>) {
+    $line =~ s/\r?\n$//;
+    next if $line =~ m{^\s*(//.*)?$} || $line =~ /^\s*\+(incdir|define)\+\S+\s*$/;
+    if ($line =~ /^\s*(chl_\w+\.v)\s*$/) {
+      $owner{$1}{$name} = 1;
+    } else {
+      error("$blocks{$name}{rtl}: cannot parse: $line");
+    }
+  }
+  close($fh);
+}
+for my $path (glob("$root/rtl/*.v")) {
+  my $unit = basename($path);
+  error("rtl/$unit is in the RTL list of no block") unless $owner{$unit};
+}
+my @own_units = sort grep { $owner{$_}{$block} } keys %owner;
+error("$this{rtl} names no unit") unless @own_units;
+
 # lcov records of rtl/, one unit a file
 my %units;
 my @uncovered;
@@ -176,6 +216,8 @@ if (-s $info) {
       if ($path =~ m{(?:^|/)rtl/((?:include/)?chl_\w+\.(?:v|vh))$}) {
         $unit = $1;
         $units{$unit} //= { lines => {}, branches => [] };
+        error("the report names rtl/$unit, which is not in $this{rtl}")
+          if $unit =~ /\.v$/ && !$owner{$unit}{$block};
       }
     } elsif ($line =~ /^DA:(\d+),(\d+)/) {
       next unless defined $unit;
@@ -195,14 +237,14 @@ if (-s $info) {
   error("no merged coverage report");
 }
 
-# every unit of rtl/ must be reported
+# every unit of the block must be reported
 # Verilator puts points only on procedural code and conditional operators, so a unit of wires and
 # instances alone has none. Such a unit is listed without figures, and any other one missing fails.
 my @wiring_only;
-for my $path (glob("$root/rtl/chl_*.v")) {
-  my $unit = basename($path);
+for my $unit (@own_units) {
+  my $path = "$root/rtl/$unit";
   next if exists $units{$unit};
-  open(my $fh, "<", $path) or die "coverage.pl: cannot read $path\n";
+  open(my $fh, "<", $path) or do { error("$this{rtl} names rtl/$unit, which does not exist"); next };
   my $text = do { local $/; <$fh> };
   close($fh);
   $text =~ s{//[^\n]*}{}g;
@@ -277,7 +319,7 @@ sub row {
 my $report = sprintf "%-20s %21s  %21s  %9s\n", "unit", "lines", "branches", "excluded";
 $report .= row($_->[0], $_->[1]) for @rows;
 $report .= sprintf "%-20s %21s  %21s\n", $_, "no points", "no points" for @wiring_only;
-$report .= row("rtl/ total", \%total);
+$report .= row("$this{dut} total", \%total);
 print "\n$report";
 
 open(my $uh, ">", "$out/uncovered.txt") or die "coverage.pl: cannot write $out/uncovered.txt\n";
@@ -294,12 +336,16 @@ error(sprintf "branch coverage %.1f%% is below the target of %.0f%%", $branch_fi
 
 # cover points: name, checker file, and the label or a unique piece of an unlabelled property
 my @points;
+my %named;
 open(my $ph, "<", $points_file) or die "coverage.pl: cannot read $points_file\n";
 while (my $line = <$ph>) {
   $line =~ s/\r?\n$//;
   next if $line =~ /^\s*(#|$)/;
-  if ($line =~ /^(\w+)\s+(\S+\.sv)\s+label$/) {
-    push @points, { name => $1, file => $2, label => $1 };
+  if ($line =~ /^(\w+)\s+\S+\.sv\s/ && $named{$1}++) {
+    error("$points_file: cover point $1 is listed twice");
+  }
+  if ($line =~ /^(\w+)\s+(\S+\.sv)\s+label(?:\s+(\w+))?$/) {
+    push @points, { name => $1, file => $2, label => $3 // $1 };
   } elsif ($line =~ /^(\w+)\s+(\S+\.sv)\s+"([^"]+)"$/) {
     push @points, { name => $1, file => $2, text => $3 };
   } else {
@@ -307,9 +353,11 @@ while (my $line = <$ph>) {
   }
 }
 close($ph);
+error("$points_file: no cover point") unless @points;
 my %source_lines;
 for my $point (grep { exists $_->{text} } @points) {
   my $path = "$checkers/$point->{file}";
+  $path = "$root/$this{bench}/$point->{file}" unless -f $path;
   $source_lines{$path} //= do {
     open(my $fh, "<", $path) or die "coverage.pl: cannot read $path\n";
     [<$fh>];
@@ -396,7 +444,7 @@ close($th);
 printf "\nlines %.1f%%, branches %.1f%% (targets %.0f%% and %.0f%%), %d of %d cover points hit\n",
   $line_figure, $branch_figure, $line_target, $branch_target, @points - @not_hit, scalar(@points);
 if (@errors) {
-  printf "coverage FAILED: %d errors\n", scalar(@errors);
+  printf "coverage of %s FAILED: %d errors\n", $this{dut}, scalar(@errors);
   exit 1;
 }
-print "coverage passed\n";
+print "coverage of $this{dut} passed\n";
