@@ -833,14 +833,37 @@ The design review cases that can be seen as a condition of one cycle, or of two 
      - ``chl_lq``
      - a load-load check in S2 that finds a younger performed load marked by an invalidation (not an eviction)
 
+The cache's points are the labelled cover properties of its bound checkers (``dv/checkers/chl_l1d_*_chk.sv``), and of the cache testbench (``dv/cache``) where it has them, listed in ``dv/coverage/cover_points_l1d.txt``. Each must be hit at least once over the cache's list. A label that two checkers use is listed under a name of its own, with the label after the word ``label`` (``c_ldpipe_back_to_back`` and ``c_mshr_back_to_back``).
+
 The ``stats:`` lines of each test count exceptions, flushes (at the oldest op and on request), invalidations, L1D refusals, no-MSHR misses, L1D errors, two-lane drains, held lane 1 cycles, double writebacks, flush requests of each cause, remote writes and remote loads, store buffer merges and refused merges, and COALESCE_DISABLE as the test wrote it at the start. The collisions of the design review are also reached by their directed tests, each of which checks that its planned cycle was met.
 
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of ``rtl/`` over the Verilator runs of the top-level list, and the hits of the cover points above. It reads what ``make test`` left, so the list runs once, and it fails when a coverage file is missing or older than a file of ``rtl/`` or the list. Every Verilator test binary is built with ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own run folder. Every shipped build contributes through the test lines whose flags choose it, and the runs of the unit testbenches are not read.
+``make coverage`` measures line and branch coverage of each block over the Verilator runs of its own list, and the hits of its cover points. It reads what ``make test`` left, so each list runs once, and it fails when a coverage file is missing or older than a file of ``rtl/`` or the list. Every Verilator test binary is built with ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own run folder. Every shipped build contributes through the test lines whose flags choose it, and the runs of the unit testbenches are not read.
 
-``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. Verilator places its line and branch points on procedural code and on the arms of conditional operators, so a file of wires and instances alone has none. ``chl_lsq.v`` is such a file and is listed without figures. The script fails for any other file of ``rtl/`` that the report does not name. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``case`` arms, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
+.. list-table:: Blocks of ``make coverage``
+   :header-rows: 1
+
+   * - Block
+     - Units
+     - Runs read
+     - Cover points and exclusions
+     - Output
+   * - ``lsq``
+     - the files of ``rtl/chl_lsq.f``
+     - ``dv/tests/tests.txt`` in ``build/test/verilator/tb``
+     - ``cover_points.txt``, ``exclusions.txt``
+     - ``build/coverage``
+   * - ``l1d``
+     - the files of ``rtl/chl_l1d.f``
+     - ``dv/cache/tests.txt`` in ``build/test/verilator/tb_cache``
+     - ``cover_points_l1d.txt``, ``exclusions_l1d.txt``
+     - ``build/coverage_l1d``
+
+Every file of ``rtl/`` must stand in the RTL list of a block. The RAM wrapper ``chl_ram_1r1w.v`` stands in both and is counted in each block from that block's own runs. ``make coverage`` runs ``dv/coverage/coverage.pl --block lsq`` and then ``--block l1d``, and fails when either fails. ``--list`` takes another test list, for a run by hand on a few tests.
+
+``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. Verilator places its line and branch points on procedural code and on the arms of conditional operators, so a file of wires and instances alone has none. ``chl_lsq.v`` and ``chl_l1d.v`` are such files and are listed without figures. The script fails for any other file of the block that the report does not name. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``case`` arms, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
 
 .. list-table:: Coverage targets and checks
    :header-rows: 1
@@ -848,33 +871,33 @@ Coverage
    * - Check
      - Rule
    * - line coverage
-     - at least 90% of the lines of ``rtl/``, after exclusions
+     - at least 90% of the lines of the block's units, after exclusions
    * - branch coverage
-     - at least 90% of the branch arms of ``rtl/``, after exclusions
+     - at least 90% of the branch arms of the block's units, after exclusions
    * - coverage files
      - every test line of the list has a ``coverage.dat`` in its Verilator run folder. A line marked ``known`` whose run stopped before writing one is named in the output and not counted
    * - report
-     - the merged report names every ``rtl/*.v`` file, and every record of it and of the coverage files is parsed
+     - the merged report names every file of the block's RTL list and no other ``rtl/*.v`` file, every file of ``rtl/`` is in the RTL list of a block, and every record of the report, the RTL lists and the coverage files is parsed
    * - exclusions
      - every exclusion matches the text on its line and at least one point, and no excluded point was reached
    * - cover points
-     - every point of ``dv/coverage/cover_points.txt`` is found in the coverage files and hit at least once
+     - the block's points file names each point once, and every point of it is found in the coverage files and hit at least once
 
-Any failure fails the target, so a missing file, report or record never reads as zero or as a pass. The script prints the figures of each unit and of ``rtl/`` as a whole, and writes the uncovered lines and branches and the runs that hit each cover point into ``build/coverage``.
+Any failure fails the target, so a missing file, report or record never reads as zero or as a pass. The script prints the figures of each unit and of the block as a whole, and writes the uncovered lines and branches and the runs that hit each cover point into the block's output folder.
 
 Exclusions
 ~~~~~~~~~~
 
-Every exclusion stands in ``dv/coverage/exclusions.txt`` with the text of its line and the reason the point cannot be reached, and the script applies them. The RTL holds no coverage pragmas. Reachable logic is never excluded: a line or branch that is left uncovered is reached by a new test or removed from the RTL, and only logic that no input sequence reaches is excluded.
+Every exclusion stands in the block's exclusion file (``dv/coverage/exclusions.txt`` for the LSQ, ``dv/coverage/exclusions_l1d.txt`` for the cache) with the text of its line and the reason the point cannot be reached, and the script applies them. An exclusion of the RAM wrapper applies only to the block whose file holds it. The RTL holds no coverage pragmas. Reachable logic is never excluded: a line or branch that is left uncovered is reached by a new test or removed from the RTL, and only logic that no input sequence reaches is excluded.
 
-The list holds no exclusion, because the list of tests reaches every line and branch point of the shipped builds.
+Neither file holds an exclusion. The LSQ's list of tests reaches every line and branch point of its shipped builds.
 
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` over the Verilator runs of the top-level list in every shipped build, in a run of ``.ci/run`` on a clean clone. A line is one of Verilator's line points, which mark the statements of procedural code, so the counts are smaller than the numbers of source lines.
+The LSQ figures below were measured by ``make coverage`` over the Verilator runs of the top-level list in every shipped build, in a run of ``.ci/run`` on a clean clone. A line is one of Verilator's line points, which mark the statements of procedural code, so the counts are smaller than the numbers of source lines.
 
-.. list-table:: Line and branch coverage of ``rtl/``
+.. list-table:: Line and branch coverage of the LSQ
    :header-rows: 1
 
    * - Unit
@@ -922,11 +945,56 @@ The figures below were measured by ``make coverage`` over the Verilator runs of 
    * - ``chl_lsq.v``
      - no points (wires and instances only)
      - no points
-   * - ``rtl/`` as a whole
+   * - ``chl_lsq`` as a whole
      - 1,164 of 1,164 (100%)
      - 478 of 478 (100%)
 
 Every one of the 63 cover points was hit. The fewest hits were those of ``c_data_wakes_three`` (3, in 3 runs), ``c_sc_remote_write`` (6, in 1 run), ``c_late_candidate_raised`` (6, in 4 runs), ``atomic_error_answer`` (8, in 4 runs) and ``flush_with_atomic_held`` (10, in 4 runs). The target writes the hits of every point and the runs that reached it to ``build/coverage/cover_points.txt``.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row is a one-line fault in a unit of ``rtl/``, with the test that must catch it and, for an accepted survivor, the reason. ``make mutants`` runs ``dv/mutants/run.sh``, which applies each fault to a copy of ``rtl/``, builds the copy in the simulator (``MUTANT_SIM=verilator`` builds it in Verilator) and runs the row's test there in the testbench of the unit's block. The faulty line is found by its old text, nearest to the line number of the row. Every test that the rows name also runs on the unchanged design, where it must pass.
+
+.. list-table:: Outcome of a row
+   :header-rows: 1
+
+   * - Run
+     - Outcome
+   * - the test fails on a check, an assertion or the testbench's cycle watchdog
+     - killed
+   * - the test passes, or runs past the wall-clock limit (300 s)
+     - survived
+   * - the copy does not build, or the old text is gone
+     - neither, and the target fails until the row is mended
+
+A survivor gets a new test or is proved equivalent, and at most two rows of each block carry a waiver. A row leaves the table only when its fault does not build or its line is gone. The table is committed before any run, and a later draw only adds rows.
+
+``dv/mutants/units.txt`` gives each unit the test that its faults run against, whether they run in CI, and its block. A file belongs to the longest unit that its name starts with (``chl_sq_search.v`` to ``chl_sq``). The block chooses the testbench, and the test line of the block's faster build is taken where the list has one.
+
+.. list-table:: Blocks of ``make mutants``
+   :header-rows: 1
+
+   * - Block
+     - File list
+     - Top
+     - Test list
+     - Build preferred
+     - Draw count
+   * - ``lsq``
+     - ``dv/tb.f``
+     - ``tb``
+     - ``dv/tests/tests.txt``
+     - ``reduced``
+     - 30
+   * - ``l1d``
+     - ``dv/cache/cache.f``
+     - ``tb_cache``
+     - ``dv/cache/tests.txt``
+     - ``small``
+     - 16
+
+``dv/mutants/draw.sh --block BLOCK COUNT`` adds rows until the block holds COUNT faults (the draw count above when none is given), half of them in control logic (a condition, or an assignment in an ``always`` block to a register named as state, valid, pointer, count or the like). The lines and operators are drawn by ``shuf`` from the block's units only, with a random source keyed by the block (``chl_lsq mutants`` or ``chl_l1d mutants``), so a block's draw is repeatable and does not change the other's. The block is ``lsq`` when none is given. The cache's test of each unit is a short directed test, so its rows take seconds in the simulator. Both scripts take ``--table FILE`` for a copy of the table.
 
 Readings of the specification
 -----------------------------
