@@ -64,6 +64,19 @@ module chl_l1d_ldpipe (
 
   localparam [BANKS-1:0] BANK_ZERO = 1;
 
+  // bytes of an access of each size, counted from its first
+  function [DW_BYTES-1:0] size_bytes;
+    input [SIZE_W-1:0] size;
+    begin
+      case (size)
+        SIZE_BYTE: size_bytes = 8'h01;
+        SIZE_HALF: size_bytes = 8'h03;
+        SIZE_WORD: size_bytes = 8'h0f;
+        default:   size_bytes = 8'hff;
+      endcase
+    end
+  endfunction
+
   // last byte of an access of each size, counted from its first
   function [DW_OFF_W-1:0] size_span;
     input [SIZE_W-1:0] size;
@@ -109,6 +122,7 @@ module chl_l1d_ldpipe (
   reg ld_next_c2;
   reg [LINE_W-1:0] ld_line_c2;
   reg [LINE_OFF_W-1:0] ld_offset_c2;
+  reg [DW_BYTES-1:0] ld_bytes_c2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,6 +139,7 @@ module chl_l1d_ldpipe (
       ld_next_c2   <= |ld_next_bank_c1;
       ld_line_c2   <= req_addr[PA_W-1:LINE_OFF_W];
       ld_offset_c2 <= req_addr[LINE_OFF_W-1:0];
+      ld_bytes_c2  <= size_bytes(req_size);
     end
   end
 
@@ -139,7 +154,16 @@ module chl_l1d_ldpipe (
 
   // c2 alignment
   wire [2*DATA_W-1:0] ld_pair_c2 = {ld_word_next_c2, ld_word_c2};
-  wire [DATA_W-1:0] ld_data_c2 = ld_pair_c2[ld_offset_c2[DW_OFF_W-1:0]*8+:DATA_W];
+  wire [DATA_W-1:0] ld_shifted_c2 = ld_pair_c2[ld_offset_c2[DW_OFF_W-1:0]*8+:DATA_W];
+  reg [DATA_W-1:0] ld_data_c2;
+  integer byte_index;
+
+  // bytes outside the access read as zero
+  always @(*) begin
+    for (byte_index = 0; byte_index < DW_BYTES; byte_index = byte_index + 1) begin
+      ld_data_c2[byte_index*8+:8] = ld_shifted_c2[byte_index*8+:8] & {8{ld_bytes_c2[byte_index]}};
+    end
+  end
 
   // c2 miss
   assign ld_miss_valid_c2 = ld_valid_c2 & ~ld_hit_c2;

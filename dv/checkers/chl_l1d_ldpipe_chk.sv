@@ -72,13 +72,14 @@ module chl_l1d_ldpipe_chk (
     return banks;
   endfunction
 
-  // eight bytes from the offset, taken from the banks that were read, zero elsewhere
+  // the bytes of the access from the offset, taken from the banks that were read, zero elsewhere
   function automatic logic [DATA_W-1:0] aligned(
-      logic [BANKS*DATA_W-1:0] rdata, logic [LINE_OFF_W-1:0] offset, logic [BANKS-1:0] banks);
+      logic [BANKS*DATA_W-1:0] rdata, logic [LINE_OFF_W-1:0] offset, logic [BANKS-1:0] banks,
+      logic [SIZE_W-1:0] size);
     logic [DATA_W-1:0] data = '0;
     for (int i = 0; i < DW_BYTES; i++) begin
       int position = int'(offset) + i;
-      if (position < LINE_BYTES && banks[position/DW_BYTES]) begin
+      if (i < (1 << size) && position < LINE_BYTES && banks[position/DW_BYTES]) begin
         data[8*i+:8] = rdata[8*position+:8];
       end
     end
@@ -101,6 +102,7 @@ module chl_l1d_ldpipe_chk (
   logic [LINE_W-1:0] line_c2;
   logic [LINE_OFF_W-1:0] offset_c2;
   logic [BANKS-1:0] banks_c2;
+  logic [SIZE_W-1:0] size_c2;
   logic [L1_STATUS_W-1:0] status_c3;
   logic [MSHR_TAG_W-1:0] tag_c3;
   logic [DATA_W-1:0] data_c3;
@@ -123,9 +125,10 @@ module chl_l1d_ldpipe_chk (
     line_c2 <= req_addr[PA_W-1:LINE_OFF_W];
     offset_c2 <= req_addr[LINE_OFF_W-1:0];
     banks_c2 <= touched(req_addr[LINE_OFF_W-1:0], req_size);
+    size_c2 <= req_size;
     status_c3 <= ms_status_c2;
     tag_c3 <= ms_tag_c2;
-    data_c3 <= aligned(dat_rdata, offset_c2, banks_c2);
+    data_c3 <= aligned(dat_rdata, offset_c2, banks_c2, size_c2);
   end
 
   // expected c1 banks, and answers that must be known or in range
