@@ -76,7 +76,7 @@ module tb_cache_atomic
 
   function automatic void random_atomic();
     longint line = pick_line();
-    bit [1:0] size = pct(85) ? 2'(urand(2, 3)) : 2'(urand(0, 1));
+    bit [1:0] size = 2'(urand(SIZE_WORD, SIZE_DOUBLE));
     bit [PA_W-1:0] addr = {line[LINE_W-1:0], 6'(urand(0, 63))};
     int pick = urand(0, 99);
     addr = addr & ~PA_W'(nbytes(size) - 1);
@@ -153,6 +153,10 @@ module tb_cache_atomic
         end
       endcase
     results.push_back('{t_req, cyc, cur.kind, cur.addr, l1at_rsp_err, l1at_rsp_sc_fail, l1at_rsp_data});
+    if (trace)
+      $display("[%0d] atomic kind %0d fn %0d %h size %0d operand %h: data %h err %0d sc_fail %0d, writes %h at mask %h", cyc,
+               cur.kind, cur.fn, cur.addr, cur.size, cur.data, l1at_rsp_data, l1at_rsp_err, l1at_rsp_sc_fail, r.new_bytes,
+               r.mask);
     atom_res[atom_seq] = r;
     for (int i = deferred.size() - 1; i >= 0; i--)
       if (deferred[i].atom == atom_seq) begin

@@ -85,6 +85,7 @@ module tb_cache_store
       fail($sformatf("lane %0d transferred doubleword %h while the home does not list the cache as owner of line %h",
                      lane, e.dw, line));
     if (logging) xfer_log.push_back('{cyc, e.dw, written});
+    if (trace) $display("[%0d] lane %0d %h data %h mask %h%s", cyc, lane, e.dw, e.data, e.mask, written ? "" : " dropped");
     transfers++;
     st_stores++;
     if (first_transfer < 0) first_transfer = cyc;

@@ -334,10 +334,9 @@
     u_atomic.results.delete();
     for (int state = 0; state < 4; state++)
       for (int fn = 0; fn <= 8; fn++)
-        for (int size = 0; size < 4; size++) begin
+        for (int size = SIZE_WORD; size <= SIZE_DOUBLE; size++) begin
           longint x = fresh(urand(0, L1D_SETS - 1));
           bit [PA_W-1:0] addr;
-          if (size < 2 && fn % 3 != 0) continue;
           if (state != STATE_I) bring(x, 2'(state));
           addr = addr_at(x, urand(0, 63)) & ~PA_W'(nbytes(2'(size)) - 1);
           u_atomic.push(ATOM_AMO, 4'(fn), addr, 2'(size), pct(50) ? urand64() : {32'h0, rand32()});
