@@ -1150,7 +1150,7 @@ A line of the cache is M, E, S or I. Besides the tags, a line can be in the writ
 Maintenance operations
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Grants, snoops and the steps of the atomic unit change the tags through one pipeline. An operation is accepted in cycle MA (the handshake cycle of a grant or snoop) and passes M0, M1 and M2 in the three following cycles. One operation is accepted in a cycle, taken in turn among the three sources. An operation is not accepted while M0 or M1 holds an operation of the same set, so that its lookup in M0 sees the state that the earlier one writes at the end of its M1 or M2. A grant is not accepted in the cycle after an atomic step is accepted. A grant also needs a free writeback entry and the GrantAck output free, and a snoop needs a free slot in the response queue.
+Grants, snoops and the steps of the atomic unit change the tags through one pipeline. An operation is accepted in cycle MA (the handshake cycle of a grant or snoop) and passes M0, M1 and M2 in the three following cycles. One operation is accepted in a cycle, taken in turn among the three sources. An operation is not accepted while M0 or M1 holds an operation of the same set, so that its lookup in M0 sees the state that the earlier one writes at the end of its M1 or M2. A grant is not accepted in the cycle after an atomic step is accepted. A grant also needs a free writeback entry, an empty GrantAck output and no other grant in M0 or M1, so grants are accepted at most one in four cycles and the GrantAck of each is output in its M2. A snoop needs a free slot in the response queue, which holds four responses. The turn moves to the source after the one accepted, so ``gnt_ready`` and ``snp_ready`` also depend on the valid and payload of the other sources.
 
 .. list-table::
    :header-rows: 1
