@@ -157,6 +157,7 @@ module tb_cache_home
   gack_due_t gack_due[$];
 
   int acq_valid_since = -1;
+  int last_grant = -10;
   bit fill_now;
   longint fill_line;
   bit fill_err;
@@ -299,6 +300,7 @@ module tb_cache_home
     stale_ok.delete();
     wb_expect.delete();
     acq_valid_since = -1;
+    last_grant = -10;
     fill_now = 0;
     gack_due.delete();
   endfunction
@@ -412,6 +414,8 @@ module tb_cache_home
         break;
       end
     gnt_shown = 0;
+    if (cyc < last_grant + 4) fail($sformatf("grants taken in cycles %0d and %0d", last_grant, cyc));
+    last_grant = cyc;
     txs[i].phase = PH_ACK;
     txs[i].grant_cyc = cyc;
     txs[i].upgrade = held(line);

@@ -156,6 +156,8 @@ module tb_cache_load
     bit [63:0] previous = last_data;
     bit kept = have_data;
     if (ld_logging) ld_log.push_back('{PORT, f.cyc, f.ld.addr, rsp_status, int'(rsp_tag)});
+    if (trace && rsp_status != L1_HIT)
+      $display("[%0d] port %0d load %h of cycle %0d: status %0d tag %0d", cyc, PORT, f.ld.addr, f.cyc, rsp_status, rsp_tag);
     have_data = 1;
     last_data = rsp_data;
     if (rsp_status != L1_HIT && kept && rsp_data != previous)

@@ -150,10 +150,10 @@
     return -1;
   endfunction
 
-  // load new lines of the set until the line leaves it
+  // load new lines of the set until the line leaves it, which tree pseudo-LRU can put off past one round of the ways
   task automatic evict(longint line);
     int since = cyc;
-    for (int k = 0; k < L1D_WAYS + 2 && held(line); k++) begin
+    for (int k = 0; k < 4 * L1D_WAYS && held(line); k++) begin
       load(fresh(set_of(line)));
       wait_idle();
     end

@@ -155,7 +155,7 @@
     store(x, 3, urand64());
     wait_grant_ready(x);
     since = cyc;
-    for (int k = 0; k < L1D_WAYS + 2 && held(x); k++) begin
+    for (int k = 0; k < 4 * L1D_WAYS && held(x); k++) begin
       int start = cyc;
       load(fresh(set));
       while (!u_load0.idle()) begin
