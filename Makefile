@@ -14,12 +14,22 @@ FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla boolector b
 OPEN_TOOLS := $(VERILATOR) verilator_coverage $(SLANG) $(FORMATTER) $(FORMAL_TOOLS) shuf timeout xargs perl
 
 # shipped builds
-LINT_BUILDS := mdp1_coal1 mdp1_coal0 mdp0_coal1 mdp0_coal0 reduced
+LINT_BUILDS := mdp1_coal1 mdp1_coal0 mdp0_coal1 mdp0_coal0 reduced l1d_full l1d_small
 PARAMS_mdp1_coal1 := MDP_EN=1 SB_COALESCE=1
 PARAMS_mdp1_coal0 := MDP_EN=1 SB_COALESCE=0
 PARAMS_mdp0_coal1 := MDP_EN=0 SB_COALESCE=1
 PARAMS_mdp0_coal0 := MDP_EN=0 SB_COALESCE=0
 PARAMS_reduced := LQ_ENTRIES=16 SQ_ENTRIES=8 SB_ENTRIES=4 MDP_ENTRIES=64
+PARAMS_l1d_full :=
+PARAMS_l1d_small := L1D_SETS=4 L1D_WAYS=2 L1D_MSHRS=4 L1D_WB_ENTRIES=1
+
+# the cache's builds, every other build is of the LSQ
+L1D_TOP := chl_l1d
+L1D_LIST := rtl/chl_l1d.f
+TOP_l1d_full := $(L1D_TOP)
+TOP_l1d_small := $(L1D_TOP)
+LIST_l1d_full := $(L1D_LIST)
+LIST_l1d_small := $(L1D_LIST)
 
 # compiler cache for the simulator builds, shared by the tests and the mutants
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
@@ -49,10 +59,10 @@ lint: $(addprefix lint-,$(LINT_BUILDS)) format
 
 $(addprefix lint-,$(LINT_BUILDS)): lint-%:
 	@echo "lint $*"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)/lint/$* \
-	  rtl/lint/verilator.vlt -F $(RTL_LIST) $(RAM_MODELS) $(addprefix -G,$(PARAMS_$*))
-	$(SLANG) --quiet -Wextra -Werror --top $(TOP) -F $(RTL_LIST) $(RAM_MODELS) -F rtl/lint/slang.f \
-	  $(addprefix -G ,$(PARAMS_$*))
+	$(VERILATOR) --lint-only -Wall --top-module $(or $(TOP_$*),$(TOP)) --Mdir $(BUILD)/lint/$* \
+	  rtl/lint/verilator.vlt -F $(or $(LIST_$*),$(RTL_LIST)) $(RAM_MODELS) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) --quiet -Wextra -Werror --top $(or $(TOP_$*),$(TOP)) -F $(or $(LIST_$*),$(RTL_LIST)) $(RAM_MODELS) \
+	  -F rtl/lint/slang.f $(addprefix -G ,$(PARAMS_$*))
 
 format:
 	@status=0; for file in rtl/*.v rtl/include/*.vh; do \
@@ -77,6 +87,7 @@ coverage:
 
 elab:
 	$(call elab_check,$(TOP),$(RTL_LIST),$(BUILD)/elab,$(RAM_MODELS),$(RAM_MACROS))
+	$(call elab_check,$(L1D_TOP),$(L1D_LIST),$(BUILD)/elab_l1d,$(RAM_MODELS),$(RAM_MACROS))
 
 model:
 	dv/model/run.sh

@@ -7,6 +7,7 @@
 ../checkers/chl_l1d_regs_chk.sv
 ../checkers/chl_l1d_mshr_chk.sv
 ../checkers/chl_l1d_maint_chk.sv
+../checkers/chl_l1d_store_chk.sv
 +incdir+../../rtl/include
 +incdir+.
 tb_cache_pkg.sv
