@@ -6,9 +6,10 @@ SYNTH_PARAMS =
 SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback commit mdp sq_in sq_out
 SYNTH_MACROS = $(RAM_MACROS)
 SYNTH_STAGES =
+SYNTH_L1D_PATHS = worst internal load_ready c1 c2_data c2_miss maint l2_ready store_ready amo
 
 # every report must hold its section, so that a renamed register or a refused run cannot pass
-.PHONY: synth
+.PHONY: synth synth-l1d
 
 synth:
 	@test -d "$(SYNTH_PLATFORM)/lib/NLDM" || { echo "no ASAP7 platform in '$(SYNTH_PLATFORM)'" >&2; exit 1; }
@@ -38,3 +39,8 @@ synth:
 	    END { printf "%-9s %10s ps  %3d cells  %s to %s\n", name, slack, depth, start, end }' \
 	    $(SYNTH_DIR)/path_$$path.txt; \
 	done
+
+# the cache at its default size
+synth-l1d:
+	$(MAKE) --no-print-directory synth TOP=$(L1D_TOP) RTL_LIST=$(L1D_LIST) SYNTH_DIR=$(BUILD)/synth_l1d \
+	  SYNTH_PATHS="$(SYNTH_L1D_PATHS)"

@@ -58,8 +58,11 @@ report_estimate > $out_dir/estimate.txt
 report_checks -path_count 50 -format end > $out_dir/endpoints.txt
 report_checks -slack_max 0 -path_count 100000 -format end > $out_dir/failing.txt
 
+# the macros are edge-triggered registers to the queries, so they are counted apart
+set macros [llength [get_cells -quiet -filter "is_macro == true" *]]
 set handle [open $out_dir/registers.txt w]
-puts $handle "flip-flops [llength [all_registers -edge_triggered]]"
+puts $handle "flip-flops [expr {[llength [all_registers -edge_triggered]] - $macros}]"
+puts $handle "macros $macros"
 puts $handle "latches [llength [all_registers -level_sensitive]]"
 close $handle
 
@@ -67,20 +70,34 @@ close $handle
 report_checks > $out_dir/path_worst.txt
 report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   > $out_dir/path_internal.txt
-report_checks -from [get_cells u_ldpipe*.lp_s1_*] \
-  -to [get_cells {u_ldpipe*.lp_s2_sq_* u_ldpipe*.lp_s2_unknown*}] > $out_dir/path_search.txt
-report_checks -from [get_cells u_lq.*] -to [get_cells u_replay.rp_lp*_s0_*] \
-  > $out_dir/path_pick.txt
-report_checks -to [get_cells u_lq.g_entry*.state*] > $out_dir/path_lq_state.txt
-report_checks -from [get_ports {sd_valid sd_idx*}] -to [get_cells u_lq.g_entry*.state*] \
-  > $out_dir/path_wake.txt
-report_checks -to [get_cells u_replay.fr_*] > $out_dir/path_flush_request.txt
-report_checks -to [get_cells {u_sb.head* u_sb.sb_addr* u_sb.sb_data* u_sb.sb_mask* u_sb.sb_valid*}] \
-  > $out_dir/path_commit.txt
-report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
-  > $out_dir/path_rollback.txt
-report_checks -from [get_cells *u_mdp.*] > $out_dir/path_mdp.txt
-report_checks -to [get_cells u_sq.*] > $out_dir/path_sq_in.txt
-report_checks -from [get_cells u_sq.*] > $out_dir/path_sq_out.txt
-report_checks -to [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_in.txt
-report_checks -from [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_out.txt
+if {$top eq "chl_l1d"} {
+  set load_request [get_ports {l1ld*_req_addr* l1ld*_req_size*}]
+  report_checks -from $load_request -to [get_ports l1ld*_req_ready] > $out_dir/path_load_ready.txt
+  report_checks -from $load_request -to [get_pins {*u_macro/raddr_in* *u_macro/ren_in}] \
+    > $out_dir/path_c1.txt
+  report_checks -from [get_cells *u_macro] -to [get_cells u_ldpipe*.rsp_data*] > $out_dir/path_c2_data.txt
+  report_checks -to [get_cells {u_ldpipe*.rsp_status* u_ldpipe*.rsp_tag*}] > $out_dir/path_c2_miss.txt
+  report_checks -from [get_ports -filter "direction == input" {gnt_* snp_*}] \
+    -to [get_cells {u_maint.mt_*_m0* u_maint.mt_turn*}] > $out_dir/path_maint.txt
+  report_checks -to [get_ports {gnt_ready snp_ready}] > $out_dir/path_l2_ready.txt
+  report_checks -to [get_cells u_store.st_ready*] > $out_dir/path_store_ready.txt
+  report_checks -from [get_cells u_atomic.*] -to [get_pins *u_macro/wdata_in*] > $out_dir/path_amo.txt
+} else {
+  report_checks -from [get_cells u_ldpipe*.lp_s1_*] \
+    -to [get_cells {u_ldpipe*.lp_s2_sq_* u_ldpipe*.lp_s2_unknown*}] > $out_dir/path_search.txt
+  report_checks -from [get_cells u_lq.*] -to [get_cells u_replay.rp_lp*_s0_*] \
+    > $out_dir/path_pick.txt
+  report_checks -to [get_cells u_lq.g_entry*.state*] > $out_dir/path_lq_state.txt
+  report_checks -from [get_ports {sd_valid sd_idx*}] -to [get_cells u_lq.g_entry*.state*] \
+    > $out_dir/path_wake.txt
+  report_checks -to [get_cells u_replay.fr_*] > $out_dir/path_flush_request.txt
+  report_checks -to [get_cells {u_sb.head* u_sb.sb_addr* u_sb.sb_data* u_sb.sb_mask* u_sb.sb_valid*}] \
+    > $out_dir/path_commit.txt
+  report_checks -from [get_ports {fl_valid fl_rob*}] -to [get_cells {u_alloc.lq_tail* u_alloc.sq_tail*}] \
+    > $out_dir/path_rollback.txt
+  report_checks -from [get_cells *u_mdp.*] > $out_dir/path_mdp.txt
+  report_checks -to [get_cells u_sq.*] > $out_dir/path_sq_in.txt
+  report_checks -from [get_cells u_sq.*] > $out_dir/path_sq_out.txt
+  report_checks -to [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_in.txt
+  report_checks -from [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_out.txt
+}
