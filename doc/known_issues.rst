@@ -56,3 +56,5 @@ Targets
      - State
    * - 400 MHz at the ASAP7 slow corner, full size, with room for the layout
      - met in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of +100 ps after the 50 ps setup margin, with no failing endpoint, and the estimate of the layout meets the clock with 9 ps to spare. The aim of about 150 ps on every path, so that edits of other units cannot push a path past the clock, is missed on one group after two restructurings of the store buffer commit: its latest path, from a head image register through the merge compares into a mask register, has +100 ps. Every other group has at least 236 ps. An edit of one unit has been seen to move the store buffer commit by 334 ps, so the full size can miss the clock again after a change elsewhere until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
+   * - 400 MHz at the ASAP7 slow corner, L1 data cache at full size
+     - missed in static timing before repair. ``make synth-l1d`` gives a worst slack of -57 ps after the 50 ps setup margin, with 32 failing endpoints, all on the array write data from the address register of the atomic unit through the AMO ALU. The load-port ready has +4 ps, and the synthesis estimate of the layout misses the clock by 124 ps on the fill set compare into ``l1ld0_req_ready``. The cache is not laid out

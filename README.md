@@ -82,6 +82,7 @@ These targets run outside CI:
 |---|---|
 | `make model` | the protocol models |
 | `make synth` | synthesis of the full design with its timing reports |
+| `make synth-l1d` | synthesis of the L1 data cache at its default size with its timing reports |
 | `make pnr` | synthesis and layout of the layout build (the reduced queues with the full 1,024-entry predictor table in four register-file macros), the equivalence check of the routed netlist and `smoke` on the synthesized netlist |
 
 ## Measured results
@@ -107,6 +108,7 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | cells and area, layout build | | 87,800 cells and 4 macros, 12,397 um2 (1,124 um2 of macros) in a core of 21,590 um2, 8 minutes of layout steps on 3 threads, 11.5 minutes for the whole of `make pnr` | `make pnr` |
 | valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (325 cycles), which passes | `make pnr`, `smoke` |
 | clock, full size, ASAP7 slow corner | 400 MHz | met in static timing before repair with +100 ps after the 50 ps setup margin and no failing endpoint, and by 9 ps in the synthesis estimate of the layout; not measured after layout (see the known issues) | `make synth` |
+| clock, L1 data cache at full size, ASAP7 slow corner | 400 MHz | missed in static timing before repair with -57 ps after the 50 ps setup margin and 32 failing endpoints, and by 124 ps in the synthesis estimate of the layout; not laid out (see the known issues) | `make synth-l1d` |
 
 ## Release
 
