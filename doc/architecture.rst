@@ -362,7 +362,7 @@ Signals carry the unit prefix (``tag_``, ``dat_``, ``ld0_``, ``ld1_``, ``st_``, 
 Cache load pipe
 ~~~~~~~~~~~~~~~
 
-C1 is the LSQ's S1. The request address gives the set, the tag and the banks of the doublewords that the access touches inside its line. The data unit grants the request unless one of the refusals of :doc:`interface` applies, and every refusal is decided from the two request addresses and from registers: the M1 readout flag, the set of the fill in M2, the registered atomic write and the registered store-lane readies with the set and bank of each lane. The lookup compares the tags of the set, and a hit reads its banks at the set and hit way at the end of C1. In C2 the two bank words are selected and the eight bytes at the address are aligned. A miss compares its line with every MSHR in C2 and takes the answer of the miss-handling unit in the same cycle. The response register is written at the end of C2, so the response is output in C3, two cycles after the request.
+C1 is the LSQ's S1. The request address gives the set, the tag and the banks of the doublewords that the access touches inside its line. The data unit grants the request unless one of the refusals of :doc:`interface` applies, and every refusal is decided from the two request addresses and from registers: the M1 readout flag, the fill of M2 (which refuses every load), the registered atomic write and the registered store-lane readies with the set and bank of each lane. The lookup compares the tags of the set, and a hit reads its banks at the set and hit way at the end of C1. In C2 the two bank words are selected and the eight bytes at the address are aligned. A miss compares its line with every MSHR in C2 and takes the answer of the miss-handling unit in the same cycle. The response register is written at the end of C2, so the response is output in C3, two cycles after the request.
 
 Maintenance pipeline
 ~~~~~~~~~~~~~~~~~~~~

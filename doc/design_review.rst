@@ -150,7 +150,7 @@ The plan of the L1 data cache was reviewed before its RTL was written by a revie
      - Covered by
    * - A grant of line X fills in M2 and its MSHR is freed at the end of M2. A load of X that looked up the old tags in that cycle misses, finds no MSHR in its C2 and acquires X again while the cache holds it, and for a line granted E the directory then sees a request from the owner. A load accepted in M1 that merges in the fill cycle is no fault, because the LSQ counts a fill from the load's request cycle on.
      - protocol violation
-     - The MSHR stays matchable in the cycle after its fill, so such a load merges and gets the tag, which the LSQ counts. Loads of the set are also refused in M2, because the fill writes every bank of the set.
+     - The MSHR stays matchable in the cycle after its fill, so such a load merges and gets the tag, which the LSQ counts. Every load is also refused in M2, because the fill writes every bank of its set.
      - ``review_l1_fill_window`` and the pipeline model
    * - A grant chooses victim V in E in M0 while a store lane to V transfers in the same cycle on a lookup result that says E, and V becomes M. M1 acts on its lookup of M0, evicts a clean line with no readout and sends PutE, and the store is lost. With the store in M1 instead, the readout and the write meet on one word.
      - data corruption

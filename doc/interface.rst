@@ -894,7 +894,9 @@ The signals are those of the LSQ's sections "L1D load ports", "L1D store lanes",
      - pipe 1
    * - the maintenance pipeline reads the array in this cycle (M1 of a dirty victim, of a snoop of a line in M, or of an LR or AMO)
      - both pipes
-   * - a bank that the request needs is written in this cycle at the request's set (M2 of a grant writes all eight banks, an atomic write one bank, a store-lane transfer its bank)
+   * - a grant writes its line in this cycle (its M2)
+     - both pipes
+   * - a bank that the request needs is written in this cycle at the request's set (an atomic write one bank, a store-lane transfer its bank)
      - that pipe
 
 A request needs the bank of every doubleword that it touches inside its line. Every refusal depends only on the two request addresses and sizes and on registers of the cache, so ``l1ld{0,1}_req_ready`` is a shallow function of the request address. A refused request is a bank conflict for the LSQ.
@@ -1225,8 +1227,8 @@ Requests that meet
      - one MSHR, the same tag on both responses
    * - load misses and a store lane or atomic asking for an MSHR in one cycle
      - the loads take MSHRs first (pipe 0, pipe 1, store lanes, atomic unit), and a request that finds none left looks its line up again. A request for the line of a load miss of the same cycle looks its line up again as well
-   * - a load of a line in the M2 (fill cycle) of its grant
-     - refused, because the fill writes every bank of the set
+   * - a load in the M2 (fill cycle) of a grant
+     - refused, because the fill writes every bank of its set
    * - a load of a line in M0 or M1 of its grant
      - miss, merged into the grant's MSHR, with the fill in its C2 or later
    * - a load and a store-lane transfer of one word

@@ -158,8 +158,9 @@ module chl_l1d_atomic (
   reg [LINE_W-1:0] at_resv_line;
   reg [REG_DATA_W-1:0] at_hold_count;
 
-  // read data of M2
+  // read data of M2, as read and as the alu takes it
   reg [DATA_W-1:0] at_old;
+  reg [DATA_W-1:0] at_memory;
 
   wire at_lr = at_kind == ATOM_LR;
   wire at_sc = at_kind == ATOM_SC;
@@ -253,6 +254,11 @@ module chl_l1d_atomic (
     end
   end
 
+  // the word of a 32-bit amo is picked and extended as the read data is taken, so the alu of A3
+  // starts from a register
+  wire [DATA_W-1:0] read_m2 = dat_rdata[at_bank*DATA_W+:DATA_W];
+  wire [HALF_W-1:0] read_word_m2 = at_offset[2] ? read_m2[DATA_W-1:HALF_W] : read_m2[HALF_W-1:0];
+
   always @(posedge clk) begin
     if (req_fire) begin
       at_fn <= l1at_req_fn;
@@ -261,7 +267,11 @@ module chl_l1d_atomic (
       at_operand <= req_operand;
     end
     if (own_taken) at_wait_id <= ms_at_id;
-    if (at_step_m2 & ~at_sc) at_old <= dat_rdata[at_bank*DATA_W+:DATA_W];
+    if (at_step_m2 & ~at_sc) begin
+      at_old <= read_m2;
+      at_memory <= at_double ? read_m2 :
+          {{HALF_W{at_signed & read_word_m2[HALF_W-1]}}, read_word_m2};
+    end
   end
 
   // reservation and lr hold
@@ -283,9 +293,7 @@ module chl_l1d_atomic (
 
   // amo alu, in A3 on the registered read data, because a 64-bit add or compare after the
   // bank read would not fit in M2
-  wire [HALF_W-1:0] old_word = at_offset[2] ? at_old[DATA_W-1:HALF_W] : at_old[HALF_W-1:0];
-  wire [DATA_W-1:0] amo_memory = at_double ? at_old :
-      {{HALF_W{at_signed & old_word[HALF_W-1]}}, old_word};
+  wire [DATA_W-1:0] amo_memory = at_memory;
   wire [DATA_W-1:0] amo_operand = at_operand;
   wire [DATA_W:0] amo_difference = {at_signed & amo_memory[DATA_W-1], amo_memory} -
       {at_signed & amo_operand[DATA_W-1], amo_operand};

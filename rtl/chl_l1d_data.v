@@ -96,12 +96,14 @@ module chl_l1d_data (
   wire [BANK_W-1:0] st0_bank = st_write_bank[0+:BANK_W];
   wire [BANK_W-1:0] st1_bank = st_write_bank[BANK_W+:BANK_W];
 
-  wire ld0_fill_hit = mt_fill_we_m2 & (mt_fill_set_m2 == ld0_look_set_c1) & (|ld0_bank_req_c1);
+  // A fill refuses every load, not only those of its set, so that the grant does not wait for a
+  // set compare behind the clock tree of the fill register. Grants fill one cycle in four at most.
+  wire ld0_fill_hit = mt_fill_we_m2;
   wire ld0_at_hit = at_write_valid & (at_write_set == ld0_look_set_c1) &
       ld0_bank_req_c1[at_write_bank];
   wire ld0_st0_hit = st_busy_valid[0] & (st0_set == ld0_look_set_c1) & ld0_bank_req_c1[st0_bank];
   wire ld0_st1_hit = st_busy_valid[1] & (st1_set == ld0_look_set_c1) & ld0_bank_req_c1[st1_bank];
-  wire ld1_fill_hit = mt_fill_we_m2 & (mt_fill_set_m2 == ld1_look_set_c1) & (|ld1_bank_req_c1);
+  wire ld1_fill_hit = mt_fill_we_m2;
   wire ld1_at_hit = at_write_valid & (at_write_set == ld1_look_set_c1) &
       ld1_bank_req_c1[at_write_bank];
   wire ld1_st0_hit = st_busy_valid[0] & (st0_set == ld1_look_set_c1) & ld1_bank_req_c1[st0_bank];

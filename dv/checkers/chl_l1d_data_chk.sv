@@ -182,8 +182,8 @@ module chl_l1d_data_chk (
   assign requests_known = !$isunknown(
       {ld0_bank_req_c1, ld0_look_set_c1, ld1_bank_req_c1, ld1_look_set_c1}
   );
-  assign expect_grant0 = running && !mt_read_m1 && (ld0_bank_req_c1 & ld0_busy) == '0;
-  assign expect_grant1 = running && !mt_read_m1 && (ld1_bank_req_c1 & ld1_busy) == '0 &&
+  assign expect_grant0 = running && !mt_read_m1 && !mt_fill_we_m2 && (ld0_bank_req_c1 & ld0_busy) == '0;
+  assign expect_grant1 = running && !mt_read_m1 && !mt_fill_we_m2 && (ld1_bank_req_c1 & ld1_busy) == '0 &&
       (ld0_bank_req_c1 & ld1_bank_req_c1) == '0;
 
   // reference array, compared in the bytes written since reset
