@@ -77,15 +77,17 @@ module chl_l1d_ldpipe (
     end
   endfunction
 
-  // last byte of an access of each size, counted from its first
-  function [DW_OFF_W-1:0] size_span;
+  // the access runs into the next doubleword, decoded without an adder because the result goes
+  // into req_ready in this cycle
+  function crosses;
+    input [DW_OFF_W-1:0] offset;
     input [SIZE_W-1:0] size;
     begin
       case (size)
-        SIZE_BYTE: size_span = 3'd0;
-        SIZE_HALF: size_span = 3'd1;
-        SIZE_WORD: size_span = 3'd3;
-        default:   size_span = 3'd7;
+        SIZE_BYTE: crosses = 1'b0;
+        SIZE_HALF: crosses = &offset;
+        SIZE_WORD: crosses = offset[2] & (offset[1] | offset[0]);
+        default:   crosses = |offset;
       endcase
     end
   endfunction
@@ -102,10 +104,10 @@ module chl_l1d_ldpipe (
   // c1 banks
   // kept to a decoder and a carry, because the data unit turns them into req_ready in this cycle
   wire [BANK_W-1:0] ld_bank_c1 = req_addr[LINE_OFF_W-1:DW_OFF_W];
-  wire [DW_OFF_W:0] ld_last_c1 = {1'b0, req_addr[DW_OFF_W-1:0]} + {1'b0, size_span(req_size)};
   wire [BANKS-1:0] ld_first_bank_c1 = BANK_ZERO << ld_bank_c1;
-  wire [BANKS-1:0] ld_next_bank_c1 = {ld_first_bank_c1[BANKS-2:0], 1'b0} &
-      {BANKS{ld_last_c1[DW_OFF_W]}};
+  wire [BANKS-1:0] ld_next_bank_c1 = {ld_first_bank_c1[BANKS-2:0], 1'b0} & {BANKS{crosses(
+      req_addr[DW_OFF_W-1:0], req_size
+  )}};
 
   assign ld_bank_req_c1 = {BANKS{req_valid}} & (ld_first_bank_c1 | ld_next_bank_c1);
 
