@@ -383,7 +383,7 @@ Cache timing budget
 
 The LSQ's constraints give the load-port readies 600 ps after the clock edge, so the path from the request address through the bank decode, the set compares with the registered write sets and the pipe-0 bank overlap into ``l1ld{0,1}_req_ready`` holds only a few gates. The C1 path runs from the address through the 8-way tag compare of the set to the read address of the banks, and C2 from the bank read data through the 8:1 byte alignment and the 16-way MSHR compare into the response register. The AMO ALU has its own cycle, because a 64-bit add or compare after the bank read would not fit in M2. The snoop and grant readies depend on their channel's line through the MSHR line mux (grants) and the set compares with M0 and M1, and on registers otherwise.
 
-The constraints are in ``syn/chl_l1d.sdc``. The LSQ drives its L1D ports from registers, so they reach the cache 150 ps after the clock edge, and every output that the LSQ reads must be valid 600 ps after the edge, where the LSQ's constraints time its inputs. The L2 channels and the register port have 600 ps at both ends. ``make synth-l1d`` runs ``make synth`` on the cache at its default size and prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair:
+The constraints are in ``syn/chl_l1d.sdc``. The LSQ drives its L1D ports from registers, so they reach the cache 150 ps after the clock edge, and every output that the LSQ reads must be valid 600 ps after the edge, where the LSQ's constraints time its inputs. The L2 channels and the register port have 600 ps at both ends. ``make synth-l1d`` runs ``make synth`` on the cache at its default size and prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair. The figures are those of the present RTL:
 
 .. list-table::
    :header-rows: 1
@@ -392,39 +392,39 @@ The constraints are in ``syn/chl_l1d.sdc``. The LSQ drives its L1D ports from re
      - Latest path
      - Cells
      - Slack
-   * - AMO ALU into the array write data (worst of the design)
-     - ``u_atomic.at_addr[2]``, write data pin of a bank macro
-     - 39
-     - -57 ps
-   * - load-port ready
-     - ``l1ld0_req_addr[0]``, ``l1ld1_req_ready``
-     - 9
-     - +4 ps
+   * - load-port ready (worst of the design)
+     - ``l1ld1_req_addr[0]``, ``l1ld1_req_ready``
+     - 12
+     - -28 ps
+   * - AMO ALU into the array write data
+     - AMO operand register, write data pin of a bank macro
+     - 56
+     - -25 ps
    * - store-lane readies
-     - ``l1st0_valid``, ``u_store.st_ready[0]``
-     - 30
-     - +258 ps
-   * - maintenance arbitration into MA and M0
-     - ``gnt_id``, M0 kind register
-     - 19
-     - +430 ps
+     - ``l1st0_valid``, lane 0 ready register
+     - 31
+     - +387 ps
    * - grant and snoop readies
-     - ``gnt_id``, ``gnt_ready``
-     - 14
-     - +471 ps
-   * - C1, request address to the bank read address and enable
-     - ``l1ld0_req_addr[8]``, read enable pin of a bank macro
-     - 24
-     - +574 ps
-   * - C2, MSHR answer into the response
-     - C2 line register of pipe 0, response status register of pipe 1
+     - ``gnt_id``, ``snp_ready``
+     - 13
+     - +459 ps
+   * - maintenance arbitration into M0
+     - ``gnt_id``, M0 line register
      - 21
-     - +1,090 ps
+     - +491 ps
+   * - C1, request address to the bank read address
+     - ``l1ld0_req_addr[11]``, read address pin of a bank macro
+     - 24
+     - +543 ps
+   * - C2, MSHR answer into the response
+     - MSHR state register, response status register of pipe 1
+     - 17
+     - +1,142 ps
    * - C2, bank read data into the response
      - bank macro, response data register of pipe 1
-     - 10
-     - +1,709 ps
+     - 9
+     - +1,736 ps
 
-32 endpoints fail, with a total negative slack of -1,271 ps. They are bit 62 of the write data of all 32 macros, reached from bit 2 of the address register of the atomic unit. That bit selects the word of a 32-bit AMO and drives 46 and then 32 loads before the 64-bit add, and the result then passes the result select and the write select of the bank into the four macros of the bank. The load-port ready path runs from the low address bits of pipe 0 through the carry that tells whether the access reaches the next bank and through the bank overlap of the two pipes.
+Five endpoints fail, with a total negative slack of -130 ps: ``l1ld1_req_ready``, through the decode of the request's low address bits and the bank overlap of the two pipes, and four write data pins of bank macros, through the 64-bit add or compare of the AMO ALU and the write select of the bank. The cache has 156,574 cells, 30,607 of them flops, and 32 macros, with no latch, in 31,366 um2. The synthesis estimate of the layout misses the clock by 147 ps, on a path from the address register of the atomic unit through the set compare of its write into ``l1ld0_req_ready``. The estimate launches that register at the end of the clock tree and times the port from the ideal clock, so a ready that depends on a registered write set has to settle about 275 ps after the edge at the registers.
 
-The cache has 156,061 cells, 30,543 of them flops, and 32 macros, with no latch. Its area is 31,307 um2, of which the macros take 8,806 um2. The synthesis estimate of the layout misses the clock by 124 ps, on a path from bit 0 of the set in M2 through the fill set compare of pipe 0 into ``l1ld0_req_ready``. Synthesis keeps that bit in ``u_maint.mt_victim_line_m2[0]``, because the victim and the fill share the set. The estimate counts the port delays from the clock at the ports and the launch from the end of the clock tree, so that path has to arrive 275 ps after the edge at the registers. The cache has not been laid out.
+Two restructurings were made after the first run, which had -57 ps on the AMO path, +4 ps on the load-port ready and an estimate 124 ps short. The word of a 32-bit AMO is now picked and extended as the read data is taken in M2, so the ALU starts from registers, and a grant's fill refuses every load in its M2 instead of only those of its set. A second run with only those changes had -12 ps on the load-port ready as its worst path. The carry into the next bank is now decoded from the offset and size without an adder. The remaining misses are listed in :doc:`known_issues`. The cache has not been laid out.

@@ -56,5 +56,24 @@ Targets
      - State
    * - 400 MHz at the ASAP7 slow corner, full size, with room for the layout
      - met in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of +100 ps after the 50 ps setup margin, with no failing endpoint, and the estimate of the layout meets the clock with 9 ps to spare. The aim of about 150 ps on every path, so that edits of other units cannot push a path past the clock, is missed on one group after two restructurings of the store buffer commit: its latest path, from a head image register through the merge compares into a mask register, has +100 ps. Every other group has at least 236 ps. An edit of one unit has been seen to move the store buffer commit by 334 ps, so the full size can miss the clock again after a change elsewhere until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
-   * - 400 MHz at the ASAP7 slow corner, L1 data cache at full size
-     - missed in static timing before repair. ``make synth-l1d`` gives a worst slack of -57 ps after the 50 ps setup margin, with 32 failing endpoints, all on the array write data from the address register of the atomic unit through the AMO ALU. The load-port ready has +4 ps, and the synthesis estimate of the layout misses the clock by 124 ps on the fill set compare into ``l1ld0_req_ready``. The cache is not laid out
+
+L1 data cache
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Issue
+     - State
+   * - the LSQ on the cache
+     - not built yet. No testbench wires ``chl_lsq`` to ``chl_l1d``, so the LSQ's tests, the Spike traces, the litmus tests of two harts and the LSQ's targets on a warm cache have not run through the cache. The LSQ's tests use the testbench's L1D model
+   * - 400 MHz at the ASAP7 slow corner, cache at full size
+     - missed in static timing before repair after two restructurings. ``make synth-l1d`` gives a worst slack of -28 ps after the 50 ps setup margin, with five failing endpoints: ``l1ld1_req_ready`` through the bank overlap of the two pipes, and the AMO ALU into four write data pins of the array. The synthesis estimate of the layout misses the clock by 147 ps on the set compare of the atomic write into ``l1ld0_req_ready``. The best run had -12 ps. The cure for the ready is a grant that compares the request's set with write sets decoded a cycle ahead, and for the AMO a write one cycle later, which moves the atomic write and the rule that no grant enters in the cycle after an atomic step
+   * - layout of the cache
+     - not made
+   * - grant rate
+     - one grant is accepted in four cycles at most, because the GrantAck of a grant is output in its M2 from a single register. A burst of misses therefore fills at one line in four cycles
+   * - the cache's mutant m39
+     - survives ``err_wb_full``. It sets the grant hold counter to its largest value in reset, which holds a snoop of line 0 for seven cycles after reset. No test snoops line 0 in the first cycles after reset
+   * - the counterexamples of the message model as cache tests
+     - most traces of the message model break a rule of the L2 (R16 to R21, R26) that the testbench's home keeps and checks, so they have no cache test of their own. The cache's side of R22 to R25 is covered by ``race_snoop_writeback``, ``race_acquire_writeback``, ``race_snoop_acquire``, ``race_snoop_s_getm``, ``race_silent_evict_s`` and ``review_l3_silent_evict``

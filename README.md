@@ -2,6 +2,8 @@
 
 Choibalsan-LSQ is the load-store queue and memory-disambiguation unit of a 64-bit RISC-V out-of-order core for a multi-core server part. It holds 96 loads, 64 stores and a 16-entry committed store buffer, runs two load pipes and one store-address pipe, and keeps RVWMO ordering. The RTL is Verilog-2005 with the module prefix `chl_`, and the testbench is module-based SystemVerilog.
 
+The repository also holds `chl_l1d`, the non-blocking L1 data cache that serves the LSQ's L1D ports as the interface specification defines them and keeps its lines coherent with the L2 through MESI on a port with seven channels (acquire, grant, GrantAck, snoop, snoop response, writeback, WbAck).
+
 ```
               dispatch / ROB                    address generation
      dp_* cm_* fl_* rob_head  wb*_ cpl*_ fr_*    la0_  la1_  sa_  sd_
@@ -31,7 +33,7 @@ Choibalsan-LSQ is the load-store queue and memory-disambiguation unit of a 64-bi
 
 ## Features
 
-Working and tested at the top level:
+Of the LSQ, working and tested at the top level:
 
 - in-order allocation of up to two loads and two SQ ops a cycle, ROB positions with wrap bit, snapshot masks split at each load's own SQ position, one-cycle tail rollback after a flush;
 - single-cycle search of the store queue and the store buffer with youngest-older select, and forwarding when one store covers every byte of a load;
@@ -45,7 +47,41 @@ Working and tested at the top level:
 - commit of two loads and two stores a cycle into the store buffer, coalescing of stores to one doubleword (`SB_COALESCE`, CTRL.COALESCE_DISABLE), and in-order drain through two L1D store lanes;
 - the register block and its C header `sw/chl_lsq_regs.h`.
 
-Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and the reduced size) is linted and runs tests. [The known issues](doc/known_issues.rst) list the checks that do not run yet and the targets that are not measured.
+Every shipped build (the four combinations of `MDP_EN` and `SB_COALESCE`, and the reduced size) is linted and runs tests.
+
+### L1 data cache
+
+```
+     l1ld0_  l1ld1_   l1fill_  coh_     l1st0_ l1st1_      l1at_           reg_
+        |       |        ^       ^          |     |           |              |
+   +----v-------v----+   |       |     +----v-----v----+  +----v-------+  +---v-----------+
+   | chl_l1d_ldpipe  |   |       |     | chl_l1d_store |  | chl_l1d_   |  | chl_l1d_regs  |
+   | x2, C1 to C3    |   |       |     | lane results, |  | atomic     |  | LR_HOLD, log, |
+   +--+------+----+--+   |       |     | readies       |  | ALU, resv. |  | counters      |
+      |      |    |      |       |     +--+-------+----+  +-----+------+  +---------------+
+   +--v----+ | +--v------+-------+---------v--+    |             |
+   | tags  | | | chl_l1d_maint: MA, M0 to M2,  <----+-------------+
+   | x3    <-+-+ writeback buffer, responses  |    |
+   | ports | | +--+--------+--------+---------+    |
+   +-------+ |    |        |        |         +----v---------+
+   +---------v----v--+  +--v--------v-----+   | chl_l1d_mshr |
+   | chl_l1d_data    |  | gnt_ snp_ gack_  |   | 16 entries   |
+   | 8 banks, 32     |  | srsp_ wb_ wback_ |   | acq_         |
+   | register files  |  +------------------+   +--------------+
+   +-----------------+
+```
+
+Of the cache, working and tested at its own top level (`dv/cache`):
+
+- 64 sets of 8 ways of 64-byte lines, tags and MESI states in flops, tree pseudo-LRU, eight banks of doublewords behind the RAM wrapper with byte write enables (four register-file macros each at full size);
+- two load pipes with a response exactly two cycles after the request, pipe 0 winning a shared bank, and refusals decided from the addresses and registers only;
+- 16 MSHRs with merging, two misses of one line sharing one, error records, the acquire channel oldest first, and acquires held behind a writeback of their line;
+- the two store lanes with registered readies, one lookup result per lane position, GetM for lines absent or in S, and drops on error records;
+- the maintenance pipeline for grants, snoops and atomic steps, with silent eviction of S, PutM and PutE through two writeback entries, snoops answered from the writeback buffer, coherence notices to the LSQ, and the LR and grant holds of snoops;
+- LR, SC and every AMO at 32 and 64 bits;
+- the register block and its C header `sw/chl_l1d_regs.h`.
+
+The full and the small size (4 sets, 2 ways, 4 MSHRs, 1 writeback entry) are linted and run tests. The LSQ does not run on the cache yet: the subsystem and two-hart testbenches are not built (see the known issues). [The known issues](doc/known_issues.rst) list the checks that do not run yet and the targets that are not measured.
 
 ## Documents
 
@@ -87,7 +123,7 @@ These targets run outside CI:
 
 ## Measured results
 
-The latency and throughput figures are printed by the tests of `make test` with the testbench's L1D model (the test is named beside each), and the clock figures by `make synth` and `make pnr`.
+The LSQ's latency and throughput figures are printed by the tests of `make test` with the testbench's L1D model, the cache's by the tests of its own testbench (the test is named beside each), and the clock figures by `make synth`, `make synth-l1d` and `make pnr`.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
@@ -108,7 +144,14 @@ The latency and throughput figures are printed by the tests of `make test` with 
 | cells and area, layout build | | 87,800 cells and 4 macros, 12,397 um2 (1,124 um2 of macros) in a core of 21,590 um2, 8 minutes of layout steps on 3 threads, 11.5 minutes for the whole of `make pnr` | `make pnr` |
 | valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (325 cycles), which passes | `make pnr`, `smoke` |
 | clock, full size, ASAP7 slow corner | 400 MHz | met in static timing before repair with +100 ps after the 50 ps setup margin and no failing endpoint, and by 9 ps in the synthesis estimate of the layout; not measured after layout (see the known issues) | `make synth` |
-| clock, L1 data cache at full size, ASAP7 slow corner | 400 MHz | missed in static timing before repair with -57 ps after the 50 ps setup margin and 32 failing endpoints, and by 124 ps in the synthesis estimate of the layout; not laid out (see the known issues) | `make synth-l1d` |
+| load response of the cache | two cycles after the request | two cycles after each of 5,538 accepted requests | `make test`, `lat_load_response` |
+| load hits of the cache on different banks | two a cycle | two in each of 200 cycles | `make test`, `bw_load_hits` |
+| store lanes of the cache, lines held exclusively | one doubleword a cycle | 256 doublewords in 255 cycles | `make test`, `review_l5_store_bandwidth` |
+| misses outstanding in the cache | 16 | 16 with distinct tags, the next miss answered with no MSHR free | `make test`, `lat_misses_outstanding` |
+| GetS after the load's response | no later than 2 cycles | 1 cycle (cycle N+3 for a request in N) | `make test`, `lat_gets` |
+| fill port after a grant with a clean victim | no later than 3 cycles | 3 cycles | `make test`, `lat_fill` |
+| snoop response after the snoop, outside an LR hold | no later than 4 cycles | 4 cycles | `make test`, `lat_snoop` |
+| clock, L1 data cache at full size, ASAP7 slow corner | 400 MHz | missed in static timing before repair with -28 ps after the 50 ps setup margin and five failing endpoints (best run -12 ps), and by 147 ps in the synthesis estimate of the layout; not laid out (see the known issues) | `make synth-l1d` |
 
 ## Release
 
