@@ -157,6 +157,8 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 
 This is release 1.0. It passes lint, test, elab, coverage, formal and mutants, the six targets of CI, and every step of `make pnr`: layout with every net routed, no router violation and no negative setup or hold slack at the WC and BC corners, the routed netlist proved equal to its RTL, and `smoke` on the synthesized netlist. No known issue is a data corruption or a hang. The figures of the release are those of the measured results above, each with the make target that measured it.
 
+The release is of the LSQ. The L1 data cache is not part of it and has open items in the known issues.
+
 The layout build that `make pnr` lays out has 16 LQ entries, 8 SQ entries, 4 store buffer entries and the full 1,024-entry predictor table in four register-file macros. The full size (96 LQ, 64 SQ and 16 store buffer entries) is synthesized and timed by `make synth` and is not laid out.
 
 ## Tools
