@@ -594,6 +594,33 @@ Mutant m15 resets the wait argument to all ones instead of zero. It is not equiv
 
 The same properties run in every test of both simulators as concurrent assertions: ``a_fr_covers`` and ``a_pick_within`` in the replay checker, ``a_arg_written`` in the LQ checker, and ``request_after_response`` and ``sc_amo_at_head`` beside ``one_in_flight`` in the atomic checker. The A0 to A1 properties are ``a1_from_transfer``, ``a1_second_half_from_transfer``, ``a1_only_after_transfer`` and ``a1_drops_killed`` in the SQ checker. ``a_pick_within`` ends a run at a flush or when a load is picked again within ``LQ_ENTRIES`` / 2 cycles, which keeps it valid at every size.
 
+L1 data cache proofs
+~~~~~~~~~~~~~~~~~~~~
+
+The cache's tasks run at the small size (``L1D_SETS`` = 4, ``L1D_WAYS`` = 2, ``L1D_MSHRS`` = 4, ``L1D_WB_ENTRIES`` = 1). ``mshr_rules`` drives ``chl_l1d_mshr`` with free load misses, ownership requests, acquire readies, fills and writeback entries, and compares it every cycle with a reference of the entries written from the allocation and merge rules of :doc:`interface`. Its GrantAcks are taken in the cycle of their fill, so no id waits for one there. ``store_lanes`` drives ``chl_l1d_store`` with the LSQ's lane rules as assumptions, free MSHR answers, and models of the tags and of the maintenance pipeline from MA to M2 with its same-set rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Task
+     - Engine
+     - Result
+   * - no two busy MSHRs hold one line, every allocated entry is offered on the acquire channel exactly once and freed only after one fill, an entry to send is in the acquire register within three cycles while ``acq_ready`` is high, and every answer to a load miss or an ownership request is the one the rules give
+     - ``mshr_rules``
+     - smtbmc, Bitwuzla
+     - proved, k-induction at depth 3
+   * - a store lane writes only a set and way that the tags hold in E or M in that cycle and never a set with a maintenance operation in M0 or M1, lane 1 transfers only with lane 0, every payload is transferred exactly once and in order, and a lane-0 payload on an exclusive line transfers by the cycle after its first cycle on lane 0 while the maintenance pipeline is empty
+     - ``store_lanes``
+     - smtbmc, Bitwuzla
+     - proved, k-induction at depth 6
+   * - reachability of merges, two allocations in one cycle, error records taken again, acquires held behind a writeback, and of lane transfers, drops and the move of lane 1 to lane 0
+     - ``mshr_rules_cover``, ``store_lanes_cover``
+     - smtbmc, Bitwuzla
+     - covered at depth 8 and 6
+
+The same rules run in every cache test as concurrent assertions of the MSHR and store-lane checkers.
+
 Measurements
 ------------
 
