@@ -116,8 +116,10 @@
       seq = u_home.probe_now(x, SNP_TOI);
       wait_tx(seq);
       r = srsp_of(x, u_home.srsp_log[r].cyc + 1);
-      $display("%s of %s entry: held 1 dirty %0d; a second ToI answered held %0d dirty %0d", kind ? "ToI" : "ToS",
+      $display("%s of %s entry: held 1 dirty %0d, a second ToI answered held %0d dirty %0d", kind ? "ToI" : "ToS",
                dirty ? "PutM" : "PutE", dirty, u_home.srsp_log[r].held, u_home.srsp_log[r].dirty);
+      if (!u_home.srsp_log[r].held || u_home.srsp_log[r].dirty != dirty)
+        fail($sformatf("second snoop of line %h, whose writeback entry waits for its WbAck, not answered from the entry", x));
       u_home.wb_hold = 0;
       wait_idle();
       r = wb_of(x, since);
