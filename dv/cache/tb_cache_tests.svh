@@ -256,6 +256,7 @@
       "random": test_random(0);
       "random_errors": test_random(1);
       "random_stalls": test_random(2);
+      "random_dense": test_random(3);
       "err_grant": test_err_grant();
       "err_no_mshr": test_err_no_mshr();
       "err_wb_full": test_err_wb_full();

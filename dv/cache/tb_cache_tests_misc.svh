@@ -37,12 +37,18 @@
     u_home.pct_chase = 30;
   endfunction
 
-  // mode 1 adds error grants, mode 2 long stalls of single channels
+  // mode 1 adds error grants, mode 2 long stalls of single channels, mode 3 crowds two sets with every kind of access
   task automatic test_random(int mode);
     int cycles = 12000;
-    make_pool(L1D_SETS > 8 ? 24 : 8);
+    make_pool(mode == 3 ? 0 : L1D_SETS > 8 ? 24 : 8);
     traffic();
     if (mode == 1) u_home.pml_err_grant = 60;
+    if (mode == 3) begin
+      pct_store_gen = 50;
+      pml_atomic_gen = 150;
+      pml_hart = 80;
+      u_home.pct_chase = 60;
+    end
     for (int t = 0; t < cycles; t += 100) begin
       if (mode == 2 && t % 400 == 0) begin
         int pick = urand(0, 5);
