@@ -210,7 +210,7 @@ module chl_l1d_mshr_chk (
                                      logic [L1D_MSHRS-1:0] held, logic [L1D_MSHRS-1:0] taken);
     logic [L1D_MSHRS-1:0] chosen = entry_bit(id);
     if ((chosen & allowed & ~taken) == NO_ENTRY) return 1'b0;
-    if ((chosen & held) != NO_ENTRY && (~held & ~taken) != NO_ENTRY) return 1'b0;
+    if ((chosen & held) != NO_ENTRY && (allowed & ~held & ~taken) != NO_ENTRY) return 1'b0;
     return 1'b1;
   endfunction
 
