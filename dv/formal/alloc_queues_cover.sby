@@ -13,5 +13,5 @@ prep -top alloc_queues
 alloc_queues.sv
 ../../rtl/chl_alloc.v
 include/chl_defs.vh ../../rtl/include/chl_defs.vh
-include/chl_defs.vh ../../rtl/include/chl_mem.vh
+include/chl_mem.vh ../../rtl/include/chl_mem.vh
 include/chl_age.vh ../../rtl/include/chl_age.vh

@@ -13,4 +13,4 @@ prep -top sb_order
 sb_order.sv
 ../../rtl/chl_sb.v
 include/chl_defs.vh ../../rtl/include/chl_defs.vh
-include/chl_defs.vh ../../rtl/include/chl_mem.vh
+include/chl_mem.vh ../../rtl/include/chl_mem.vh
