@@ -228,6 +228,7 @@
 `include "tb_cache_tests_race.svh"
 `include "tb_cache_tests_perf.svh"
 `include "tb_cache_tests_misc.svh"
+`include "tb_cache_tests_model.svh"
 
   task automatic run_test();
     rng_stream = RNG_TEST;
@@ -267,6 +268,13 @@
       "reset_first_access": test_reset_first_access();
       "atomic_ops": test_atomic_ops();
       "atomic_lr_hold": test_atomic_lr_hold();
+      "model_msg_snoop_before_gack": test_model_msg_snoop_before_gack();
+      "model_msg_gets_shared": test_model_msg_gets_shared();
+      "model_msg_stale_writeback": test_model_msg_stale_writeback();
+      "model_msg_error_grant": test_model_msg_error_grant();
+      "model_msg_grant_to_sharer": test_model_msg_grant_to_sharer();
+      "reset_snoop_first_cycle": test_reset_snoop_first_cycle();
+      "err_drop_clear_same_cycle": test_err_drop_clear_same_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     stats();
