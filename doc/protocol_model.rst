@@ -713,6 +713,8 @@ Snoop before the GrantAck (R18)
 #. A installs E. The home drops A from the directory, which now misses A's
    exclusive copy, and can grant B another one.
 
+The test ``model_msg_snoop_before_gack`` drives this sequence with the rule in place.
+
 Writeback entry answering "not held" (R22)
 ''''''''''''''''''''''''''''''''''''''''''
 
@@ -723,6 +725,8 @@ Writeback entry answering "not held" (R22)
    and grants B S with v0, which is stale. (With the home's check of R26 in
    place, the run stops one step earlier at the owner's "not held".)
 
+The test ``race_snoop_writeback`` drives this sequence with the rule in place.
+
 Acquire not held behind the writeback (R24)
 '''''''''''''''''''''''''''''''''''''''''''
 
@@ -731,6 +735,8 @@ Acquire not held behind the writeback (R24)
 #. The home takes the GetS before the PutE, from a cache that it still lists
    as the owner, which R26 flags. Without that check the home grants A S
    while it still lists A as the owner.
+
+The test ``race_acquire_writeback`` drives this sequence with the rule in place.
 
 Snoop refused while an acquire is outstanding (R23)
 '''''''''''''''''''''''''''''''''''''''''''''''''''
@@ -741,6 +747,8 @@ Snoop refused while an acquire is outstanding (R23)
 #. A does not accept the snoop while its GetM is outstanding. The home waits
    for A's response and A waits for the home, so no step is enabled.
 
+The test ``race_snoop_s_getm`` drives this sequence with the rule in place.
+
 Grant without data to a listed sharer (R16)
 '''''''''''''''''''''''''''''''''''''''''''
 
@@ -749,6 +757,8 @@ Grant without data to a listed sharer (R16)
 #. The home sees a GetM from a listed sharer and grants E without data.
 #. A has no copy to make E.
 
+The test ``model_msg_grant_to_sharer`` drives this sequence with the rule in place.
+
 E granted over a listed sharer (R17)
 ''''''''''''''''''''''''''''''''''''
 
@@ -756,6 +766,8 @@ E granted over a listed sharer (R17)
 #. The home serves B and, seeing no owner, grants E and clears the sharers.
    The directory no longer lists A's copy in S, and B is about to install E
    beside it.
+
+The test ``model_msg_gets_shared`` drives this sequence with the rule in place.
 
 Stale writeback taken (R20)
 '''''''''''''''''''''''''''
@@ -771,6 +783,8 @@ Stale writeback taken (R20)
 #. A's WbAck releases its GetS, and the home grants S with v1, which is
    stale.
 
+The test ``model_msg_stale_writeback`` drives this sequence with the rule in place.
+
 Error grant without GrantAck (R19)
 ''''''''''''''''''''''''''''''''''
 
@@ -781,6 +795,8 @@ Error grant without GrantAck (R19)
    A, still a listed sharer, but waits for A's GrantAck, which never comes.
    A's GetS waits behind B's transaction, so no step is enabled.
 
+The test ``model_msg_error_grant`` drives this sequence with the rule in place.
+
 Eviction of S with PutS (R25)
 '''''''''''''''''''''''''''''
 
@@ -789,3 +805,5 @@ Eviction of S with PutS (R25)
 #. A evicts S with a PutS, which waits in the writeback channel.
 #. The home serves the GetM, grants E and lists A as owner. A installs E.
 #. The home takes the PutS from its owner and removes A, which holds E.
+
+The test ``review_l3_silent_evict`` drives this sequence with the rule in place.
