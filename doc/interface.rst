@@ -919,7 +919,7 @@ The response is output exactly two cycles after the request transfer. ``rsp_tag`
 
 Store lanes are ready from a register. ``l1st0_ready`` is high in a cycle when the cache holds the line of the lane 0 payload in E or M, has looked it up since the last change of any tag of its set, holds no maintenance operation of its set in MA or M0 of the previous cycle, and writes nothing else in its bank in this cycle. ``l1st1_ready`` needs the same for its payload and also ``l1st0_ready`` and a bank other than lane 0's. A payload is looked up through the shared tag port in a cycle in which M0 is empty, and both lanes are looked up together when they hold one line, so a lane can be ready in the cycle after its payload appears. After a two-lane transfer the two new payloads wait at least one cycle. A payload whose line is not held exclusively gets an MSHR with GetM and is looked up again after the grant. While the line has a GetS outstanding, the GetM waits for its fill. A payload on a line that has an error record is accepted and dropped (below).
 
-The atomic port takes one request at a time. For a request transferred in cycle A, an LR, an AMO and an SC that writes answer no earlier than cycle A+6, an SC that fails no earlier than A+4, and a request that meets an error record or an error grant in the cycle after it learns of the error. The response data of an SC and of an error are 0. LR and AMOs need the line in E or M and acquire it with GetM otherwise. SC never acquires: it writes when the reservation is valid on its line and the line is in E or M, and fails otherwise. The reservation is set by an LR when it reads the line and cleared by any SC, by the eviction of the line and by any snoop that finds the line. After an LR, a snoop of the reserved line is not accepted for LR_HOLD cycles while the reservation stands. Results of LR and AMOs are the old memory value, sign-extended from the access size. An AMO of 32 bits works on the word at address bit 2. No snoop and no grant of the line meets an atomic between its read and its write, and every load request accepted after the response cycle sees the write.
+The atomic port takes one request at a time. For a request transferred in cycle A, an LR, an AMO and an SC that writes answer no earlier than cycle A+6, an SC that fails no earlier than A+4, and a request that meets an error record or an error grant in the cycle after it learns of the error. The response data of an SC and of an error are 0. LR, SC and AMOs are of word or doubleword size, naturally aligned, as RISC-V defines them. LR and AMOs need the line in E or M and acquire it with GetM otherwise. SC never acquires: it writes when the reservation is valid on its line and the line is in E or M, and fails otherwise. The reservation is set by an LR when it reads the line and cleared by any SC, by the eviction of the line and by any snoop that finds the line. After an LR, a snoop of the reserved line is not accepted for LR_HOLD cycles while the reservation stands. Results of LR and AMOs are the old memory value, sign-extended from the access size. An AMO of 32 bits works on the word at address bit 2. No snoop and no grant of the line meets an atomic between its read and its write, and every load request accepted after the response cycle sees the write.
 
 The coherence port carries a notice for every valid line that leaves the cache: an invalidation (``coh_kind`` 0) for a snoop ToI and an eviction (``coh_kind`` 1) for a victim of a grant, including a silent eviction of a line in S. A snoop ToS, which leaves a copy in S, sends none. The notice is output in M1 of the operation, and the tags change at the end of that cycle, so a load request accepted from the next cycle misses. ``coh_ready`` must be high whenever ``coh_valid`` is high (a checker flags it otherwise).
 
@@ -1042,7 +1042,7 @@ The cache relies on the L2 to keep these rules:
 * an acquire from a cache that the directory still lists as a sharer (after a silent eviction of S) is served like any other;
 * a grant names an MSHR that sent an acquire and has no grant yet, and a WbAck comes only with a writeback outstanding. Anything else is illegal use of the port, which the bound checkers flag.
 
-The cache in turn accepts snoops whatever its MSHRs hold, never sends an acquire of a line while the line is in its writeback buffer (so the L2 never receives an acquire or a "not held" response from the owner it lists), and takes a WbAck in every cycle. The message model of :doc:`protocol_model` checks these rules together.
+The cache in turn accepts snoops whatever its MSHRs hold, never sends an acquire of a line while the line is in its writeback buffer, and takes a WbAck in every cycle. An acquire can reach the L2 before the response to a snoop of its line that was sent earlier, because the channels are not ordered, so the L2 judges the owner of a line when it starts to serve an acquire, after the transaction in progress, and then never finds the requester listed as owner. A "not held" response never comes from the listed owner. The message model of :doc:`protocol_model` checks these rules together.
 
 Line states and events
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1358,4 +1358,4 @@ The register port has the signals and timing of the LSQ's (``reg_req_*``, ``reg_
      - 0
      - snoop responses transferred with data
 
-Counters are 32 bits and wrap. Events of one cycle are added together at the end of the next cycle, and a write loads the written value, losing the events added in that cycle. A write of 1 to a bit of ERR_STATUS clears it in the cycle after the write, and ``l1d_err`` falls in the same cycle. A drop in the cycle of the clearing write sets the bit again. The C header ``sw/chl_l1d_regs.h`` gives the same map.
+Counters are 32 bits and wrap. Events of one cycle are added together at the end of the next cycle, and a write loads the written value, losing the events added in that cycle. A dropped store-lane transfer in cycle N sets ERR_STATUS at the end of cycle N, and ``l1d_err`` rises in cycle N+1. A write of 1 to a bit of ERR_STATUS clears it in the cycle after the write, and ``l1d_err`` falls in the same cycle. A drop in the cycle of the clearing write sets the bit again. The C header ``sw/chl_l1d_regs.h`` gives the same map.
