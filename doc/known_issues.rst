@@ -73,5 +73,3 @@ L1 data cache
      - not made
    * - grant rate
      - one grant is accepted in four cycles at most, because the GrantAck of a grant is output in its M2 from a single register. A burst of misses therefore fills at one line in four cycles
-   * - the counterexamples of the message model as cache tests
-     - most traces of the message model break a rule of the L2 (R16 to R21, R26) that the testbench's home keeps and checks, so they have no cache test of their own. The cache's side of R22 to R25 is covered by ``race_snoop_writeback``, ``race_acquire_writeback``, ``race_snoop_acquire``, ``race_snoop_s_getm``, ``race_silent_evict_s`` and ``review_l3_silent_evict``
