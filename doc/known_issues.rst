@@ -73,3 +73,13 @@ L1 data cache
      - not made
    * - grant rate
      - one grant is accepted in four cycles at most, because the GrantAck of a grant is output in its M2 from a single register. A burst of misses therefore fills at one line in four cycles
+   * - refusals of the load ports
+     - the testbench checks that a load is refused in every case that the specification requires, but that a refusal has one of the listed causes only in the quiet system of ``bw_load_hits``
+   * - victim choice, turn order of the maintenance pipeline and depth of the snoop response queue
+     - not checked at the ports. The tags checker compares the victim with a reference of the pseudo-LRU, and the maintenance checker holds the credits of the queues
+   * - length of the LR hold
+     - ``atomic_lr_hold`` checks that the hold exists and ends within 16 cycles of an LR with LR_HOLD at 8, not its exact length
+   * - counters of the cache
+     - checked by their totals once the system is idle, not cycle by cycle
+   * - cover properties of the store-lane checker
+     - not in the cache's list of cover points, so ``make coverage`` does not require them
