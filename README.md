@@ -101,14 +101,14 @@ The full and the small size (4 sets, 2 ways, 4 MSHRs, 1 writeback entry) are lin
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone with an empty HOME took 25 minutes 37 seconds on eight cores, with 132 minutes of processor time: lint 63 s, test 1,107 s, elab 1 s, coverage 12 s, formal 301 s and mutants 46 s. For its first 12 minutes a `make pnr` on three threads shared the machine. A run held to two cores of the machine (`taskset -c 0,1`, so `nproc` gives 2) took 59 minutes 45 seconds, with lint 54 s, test 3,026 s, elab 2 s, coverage 12 s, formal 343 s and mutants 143 s. That run was of the previous version, which had six fewer test lines and the earlier forms of the restructured timing paths.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. With the cache in the suite, a run of `.ci/run` on a clean clone with an empty HOME, on eight cores shared with other jobs (load average 10 to 12), took lint 62 s, test 2,141 s (576 runs) and elab 2 s, and stopped at coverage on three cover points that were then taken off the list as unreachable. Coverage, formal and mutants were then run in the same clone on the corrected list: coverage 19 s, formal 393 s and mutants 71 s (45 killed, m15 of the LSQ waived as before, every cache row killed). The whole is over the 40-minute aim of CI. The run before the cache, on a machine shared with one layout job, took 25 minutes 37 seconds. No run on an idle machine or on two cores has been made with the cache.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator and slang lint of every shipped build, and the format check of `rtl/` |
-| `make test` | every line of the test lists in both simulators, each build compiled once in each, with a coverage file from every Verilator run |
-| `make elab` | the elaboration check of the full design: no latch, combinational loop, undriven or multiply driven net |
-| `make coverage` | line and branch coverage of `rtl/` and the hits of the cover points, merged from the coverage files that `make test` left |
+| `make lint` | Verilator and slang lint of every shipped build of the LSQ and of the cache (full and small), and the format check of `rtl/` |
+| `make test` | every line of the test lists of the LSQ and of the cache in both simulators, each build compiled once in each, with a coverage file from every Verilator run |
+| `make elab` | the elaboration check of the full LSQ and of the full cache: no latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | line and branch coverage and the hits of the cover points of each block (the LSQ and the cache), merged from the coverage files that `make test` left |
 | `make formal` | every proof task of the formal section of [doc/verification.rst](doc/verification.rst) in parallel, passing only when each ends with PASS |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run in the simulator against its named test |
 
