@@ -83,3 +83,7 @@ L1 data cache
      - checked by their totals once the system is idle, not cycle by cycle
    * - cover properties of the store-lane checker
      - not in the cache's list of cover points, so ``make coverage`` does not require them
+   * - the cache's pipeline model
+     - ``dv/model/chl_l1d_pipe.m`` passes on its own (600,774 states) but is not yet in ``make model`` or :doc:`protocol_model`, because it differs from the specification in one rule: it answers only the first snoop of a writeback entry from the entry and later ones "not held", which its L2 without a directory needs, while the specification, the message model and the RTL answer every snoop from the entry. Its L2 is to be given a directory before it joins
+   * - progress of a store lane against snoops after its GetM grant
+     - the pipeline model shows that the four-cycle grant hold of the RTL does not protect the store: another operation of the same set can use the whole window, drop the lane's lookup, and a snoop then takes the line before the store had a ready cycle, which repeated would starve the store buffer. The cure found by the model is that no maintenance operation of the set enters MA in the M2 of a GetM grant and the cycle after. Not yet in the RTL, and no cache test reaches the case
