@@ -6,6 +6,13 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/6_hold_$corner.rpt
 }
 
+# l1d-facing outputs against the port budget of the constraints
+set l1d_outputs [get_ports -filter "direction == output" {l1ld* l1st* l1at* coh_*}]
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -to $l1d_outputs -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/6_l1d_ports_$corner.rpt
+}
+
 # signal nets between two or more pins that carry no wire
 set unrouted 0
 set signal_nets 0

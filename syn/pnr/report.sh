@@ -45,6 +45,14 @@ for corner in $corners; do
   awk -v h="$hold" 'BEGIN { exit !(h < 0) }' && miss "hold at $corner"
 done
 
+# l1d-facing outputs, which only the max delay of the port budget constrains
+for corner in $corners; do
+  file=$reports/6_l1d_ports_$corner.rpt
+  [ -f "$file" ] || die "no $file"
+  grep -q 'max_delay' "$file" || die "the l1d ports are not held to the port budget in $file"
+  printf '%-3s l1d port budget slack %9s ps\n' "$corner" "$(slack "$file")"
+done
+
 # routing
 drc=$(metric "$logs/5_2_route.json" detailedroute__route__drc_errors)
 [ -f "$reports/6_wiring.rpt" ] || die "no $reports/6_wiring.rpt"
