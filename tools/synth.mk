@@ -3,10 +3,10 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_SDC = syn/$(TOP).sdc
 SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
 SYNTH_PARAMS =
-SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback commit mdp sq_in sq_out
+SYNTH_PATHS = worst internal search pick lq_state wake flush_request rollback commit mdp sq_in sq_out l1d_ports
 SYNTH_MACROS = $(RAM_MACROS)
 SYNTH_STAGES =
-SYNTH_L1D_PATHS = worst internal load_ready c1 c2_data c2_miss maint l2_ready store_ready amo
+SYNTH_L1D_PATHS = worst internal load_ready c1 c2_data c2_miss maint l2_ready store_ready amo lsq_inputs
 
 # every report must hold its section, so that a renamed register or a refused run cannot pass
 .PHONY: synth synth-l1d
@@ -19,6 +19,7 @@ synth:
 	  $(SYNTH_PLATFORM) $(SYNTH_DIR) $(JOBS) $(SYNTH_PARAMS) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -q '"end": "pass"' $(SYNTH_DIR)/record.json
+	@if grep 'SDC-002' $(SYNTH_DIR)/synth.log; then echo "a constraint was not applied" >&2; exit 1; fi
 	@grep -q 'FLOW-040' $(SYNTH_DIR)/synth.log
 	@grep -q '^worst slack' $(SYNTH_DIR)/results.txt
 	@grep -q 'Chip area' $(SYNTH_DIR)/cells.txt

@@ -82,6 +82,8 @@ if {$top eq "chl_l1d"} {
   report_checks -to [get_ports {gnt_ready snp_ready}] > $out_dir/path_l2_ready.txt
   report_checks -to [get_cells u_store.st_ready*] > $out_dir/path_store_ready.txt
   report_checks -from [get_cells u_atomic.*] -to [get_pins *u_macro/wdata_in*] > $out_dir/path_amo.txt
+  report_checks -from [get_ports -filter "direction == input" {l1ld* l1st* l1at* coh_*}] \
+    > $out_dir/path_lsq_inputs.txt
 } else {
   report_checks -from [get_cells u_ldpipe*.lp_s1_*] \
     -to [get_cells {u_ldpipe*.lp_s2_sq_* u_ldpipe*.lp_s2_unknown*}] > $out_dir/path_search.txt
@@ -100,4 +102,6 @@ if {$top eq "chl_l1d"} {
   report_checks -from [get_cells u_sq.*] > $out_dir/path_sq_out.txt
   report_checks -to [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_in.txt
   report_checks -from [get_cells u_sq.*] -path_count 30 -format end > $out_dir/endpoints_sq_out.txt
+  report_checks -to [get_ports -filter "direction == output" {l1ld* l1st* l1at* coh_*}] \
+    > $out_dir/path_l1d_ports.txt
 }
