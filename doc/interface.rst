@@ -85,7 +85,7 @@ Load slots carry only kind 0. SQ slots carry kinds 1 to 6. Fields that an op doe
    * - 13, 15
      - load or store/AMO page fault
 
-Address generation reports its own faults with whatever cause it chooses. The unit itself reports a cause by whether the op writes memory. A load or an LR gets the load code and a store, SC or AMO gets the store/AMO code: 4 or 6 for a misaligned LR, SC or AMO and for the accesses listed under known issues, and 5 or 7 for an L1D error. This is the rule of the RISC-V formal model, in which LR is a read access.
+Address generation reports its own faults with whatever cause it chooses. The unit itself reports a cause by whether the op writes memory. A load or an LR gets the load code and a store, SC or AMO gets the store/AMO code: 4 or 6 for a misaligned LR, SC or AMO, and 5 or 7 for an L1D error. This is the rule of the RISC-V formal model, in which LR is a read access.
 
 Ports
 -----
@@ -160,7 +160,7 @@ One port for each load pipe (``la0_`` feeds pipe 0, ``la1_`` pipe 1).
    * - ``la{0,1}_ready``
      - out
      - 1
-     - low in a cycle in which the pipe reissues a load or runs the second half of a line-crossing load
+     - low in a cycle in which the pipe reissues a load or runs the second half of a line-crossing load, and in the cycle after a flush that killed the first half of a line-crossing load in S0 of that pipe, although no second half runs then
    * - ``la{0,1}_idx``
      - in
      - 7
@@ -281,9 +281,9 @@ SQ completion
      - 64
      - result of LR, SC (0 success, 1 failure) and AMOs, and 0 for other ops and when ``exc`` is high
 
-A store completes once its address and its data have been transferred. A store that takes an exception at its address, because ``sa_fault`` is high or because the unit rejects the access (see the known issues), completes once its address has been transferred, whether or not its data has arrived. The completion is output no earlier than cycle N+3 for an address transferred in cycle N and, for a store without an exception, no earlier than cycle M+2 for data transferred in cycle M. An LR, SC, AMO or fence completes after it has executed at the ROB head (see Atomics and fences), and its completion always goes out on ``cpl0``. An LR, SC or AMO that takes an exception at its address, because ``sa_fault`` is high or because it is misaligned, is never executed and completes like a store that takes an exception. The LR and AMO results are the old memory value sign-extended from the access size, and an L1D error gives an access fault with data 0.
+A store completes once its address and its data have been transferred. A store that takes an exception at its address, because ``sa_fault`` is high, completes once its address has been transferred, whether or not its data has arrived. The completion is output no earlier than cycle N+3 for an address transferred in cycle N and, for a store without an exception, no earlier than cycle M+2 for data transferred in cycle M. An LR, SC, AMO or fence completes after it has executed at the ROB head (see Atomics and fences), and its completion always goes out on ``cpl0``. An LR, SC or AMO that takes an exception at its address, because ``sa_fault`` is high or because it is misaligned, is never executed and completes like a store that takes an exception. The LR and AMO results are the old memory value sign-extended from the access size, and an L1D error gives an access fault with data 0.
 
-Up to two completions go out a cycle, oldest first, and every SQ op completes exactly once unless it is flushed first. The ROB commits an SQ op only after its completion.
+Up to two completions go out a cycle, oldest first, and every SQ op completes exactly once unless it is flushed first. When more than two completions are due, the two oldest go out first. The ROB commits an SQ op only after its completion.
 
 Flush request and flush
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -423,7 +423,7 @@ L1D store lanes
      - 8
      - bytes to write
 
-The store buffer drains its head on lane 0 and the entry after it on lane 1. Each lane transfers in a cycle in which its own valid and ready are high. The L1D may raise ``l1st1_ready`` only in a cycle in which it also raises ``l1st0_ready``, and the unit raises ``l1st1_valid`` only while ``l1st0_valid`` is high, so lane 1 transfers only in a cycle in which lane 0 also transfers (a checker flags ``l1st1_ready`` high while ``l1st0_ready`` is low). While lane 0 is not taken both lanes keep their payloads. When lane 0 is taken alone, the entry that was on lane 1 moves to lane 0 in the next cycle and lane 1 shows the entry after it. A new entry can be on a lane from the second cycle after its commit. Every entry is transferred exactly once, in the order in which the entries were written, and two lanes in one cycle are in order lane 0 then lane 1. While nothing merges, this is one transfer for each committed doubleword, in commit order.
+The store buffer drains its head on lane 0 and the entry after it on lane 1. Each lane transfers in a cycle in which its own valid and ready are high. The L1D may raise ``l1st1_ready`` only in a cycle in which it also raises ``l1st0_ready``, and the unit raises ``l1st1_valid`` only while ``l1st0_valid`` is high, so lane 1 transfers only in a cycle in which lane 0 also transfers (a checker flags ``l1st1_ready`` high while ``l1st0_ready`` is low). While lane 0 is not taken both lanes keep their payloads. When lane 0 is taken alone, the entry that was on lane 1 moves to lane 0 in the next cycle and lane 1 shows the entry after it. The head is on lane 0, and the entry after it on lane 1, from the second cycle after its commit. Every entry is transferred exactly once, in the order in which the entries were written, and two lanes in one cycle are in order lane 0 then lane 1. While nothing merges, this is one transfer for each committed doubleword, in commit order.
 
 L1D atomic port
 ~~~~~~~~~~~~~~~
@@ -569,7 +569,7 @@ A load inside one line whose outcome is an L1D hit or a forward is written back 
    * - address generation fault
      - written back with that exception, no L1D access
    * - an older SQ op has no address yet, and CTRL.CONSERVATIVE is 1
-     - replay, ready when every older SQ op has its address. With the bit at 0 the search goes on as if that op did not exist
+     - replay, ready when every older SQ op has its address. With the bit at 0 the search goes on as if that op did not exist. Fences count as having their address
    * - the load is predicted, and an older SQ op of its store set has no address yet (CTRL.CONSERVATIVE at 0)
      - replay, ready when that op has its address or has committed (see Predictor)
    * - the youngest older overlapping SQ op covers every byte, is a store and has its data
@@ -702,7 +702,7 @@ The table takes one entry write a cycle, so the writes of a training pass throug
 Clear
 ~~~~~
 
-Every valid bit of the table is cleared at the end of the first cycle in which the number of cycles since reset, or since the previous clear, reaches MDP_CLEAR. The first cycle after reset counts as one, so with the reset value the clears come at the end of cycles 0x10_0000, 0x20_0000 and so on. A write of MDP_CLEAR with a value that the running count has already reached makes the clear come at the end of the cycle after the write. MDP_CLEAR at 0 turns the clear off. A write that the buffer puts into the table in the cycle of the clear or later survives the clear, and one that went into the table earlier does not. A lookup in the cycle of a clear sees the table before it.
+Every valid bit of the table is cleared at the end of the first cycle in which the number of cycles since reset, or since the previous clear, reaches MDP_CLEAR. The first cycle after reset counts as two, so with the reset value the clears come at the end of cycles 0x0F_FFFF, 0x1F_FFFF and so on, numbering the first cycle after reset 1. With MDP_CLEAR = 300 written soon after reset, the first clear comes at the end of cycle 299, so a load allocated in cycle 299 still finds its trained entry and one allocated in cycle 300 finds the table empty. A write of MDP_CLEAR with a value that the running count has already reached makes the clear come at the end of the cycle after the write. MDP_CLEAR at 0 turns the clear off. A write that the buffer puts into the table in the cycle of the clear or later survives the clear, and one that went into the table earlier does not. A lookup in the cycle of a clear sees the table before it.
 
 With ``MDP_EN`` at 0 no load is predicted, PRED_WAIT stays 0, and CTRL.MDP_DISABLE and MDP_CLEAR are kept but have no effect.
 
@@ -763,7 +763,7 @@ Requests that meet
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released synchronously to ``clk``. Reset empties the LQ, the SQ and the store buffer, drops every load in the pipes, clears any flush request and sets every register to its reset value. While ``rst_n`` is low every ready and every valid output is low, so no port accepts a transfer. The readies rise in the first cycle after reset is released, which is the cycle that begins at the first rising edge of ``clk`` that finds ``rst_n`` high, and a transfer in that cycle is accepted. The unit has one clock domain, so it is always reset as a whole. The core must reset the ROB, the L1D and the address generation with it, because every in-flight load and store is lost.
+``rst_n`` is asserted asynchronously and released synchronously to ``clk``. Reset empties the LQ, the SQ and the store buffer, drops every load in the pipes, clears any flush request, clears every valid bit of the predictor's table and sets every register to its reset value. While ``rst_n`` is low every ready and every valid output is low, so no port accepts a transfer. The readies rise in the first cycle after reset is released, which is the cycle that begins at the first rising edge of ``clk`` that finds ``rst_n`` high, and a transfer in that cycle is accepted. The unit has one clock domain, so it is always reset as a whole. The core must reset the ROB, the L1D and the address generation with it, because every in-flight load and store is lost.
 
 Register map
 ------------
@@ -896,10 +896,12 @@ The signals are those of the LSQ's sections "L1D load ports", "L1D store lanes",
      - both pipes
    * - a grant writes its line in this cycle (its M2)
      - both pipes
-   * - a bank that the request needs is written in this cycle at the request's set (an atomic write one bank, a store-lane transfer its bank)
+   * - a bank that the request needs is written in this cycle at the request's set (an atomic write one bank, a store-lane transfer its bank, also one that is dropped on an error record)
      - that pipe
 
 A request needs the bank of every doubleword that it touches inside its line. Every refusal depends only on the two request addresses and sizes and on registers of the cache, so ``l1ld{0,1}_req_ready`` is a shallow function of the request address. A refused request is a bank conflict for the LSQ.
+
+A load request looks up the tags in C1, the cycle of its transfer, and a hit reads its banks in the same cycle. A miss is compared with the MSHRs, and takes one, in C2, the cycle after the request. The response is output in C3, exactly two cycles after the request transfer.
 
 .. list-table:: Load response
    :header-rows: 1
@@ -907,7 +909,7 @@ A request needs the bank of every doubleword that it touches inside its line. Ev
    * - Status
      - Given when
    * - 0 hit
-     - the line is valid (S, E or M) in the tags in the request cycle. The data are the bytes of the access at the request address as the array holds them at the end of the request cycle. The other bytes of ``rsp_data`` read as 0, because the cache reads only the doublewords that the access touches and the LSQ uses only the bytes of the access size
+     - the line is valid (S, E or M) in the tags in C1. The data are the bytes of the access at the request address as the array holds them at the end of C1. The other bytes of ``rsp_data`` read as 0, because the cache reads only the doublewords that the access touches and the LSQ uses only the bytes of the access size. Bytes past the end of the line read as 0 too
    * - 1 miss with tag T
      - the line is not valid, and MSHR T holds the line (merge) or is allocated for it with GetS
    * - 2 miss, no MSHR free
@@ -915,7 +917,7 @@ A request needs the bank of every doubleword that it touches inside its line. Ev
    * - 3 error
      - the line is not valid and an MSHR holds an error record of it
 
-The response is output exactly two cycles after the request transfer. ``rsp_tag`` is 0 on a hit and has no meaning with status 2 or 3, and ``rsp_data`` is kept from the previous response on a miss. Two misses of one line in one cycle share one MSHR and get the same tag. When both pipes need a new MSHR for two lines in one cycle, pipe 0 takes the first free one. A miss with tag T is followed by exactly one raise of ``l1fill_valid`` with ``l1fill_tag`` = T, in the request cycle or later: an MSHR stays matchable in the cycle of its fill and the cycle after it, so a miss of a load accepted before the tags change merges into it. An MSHR that is filled or turned into an error record raises the fill port in the cycle of its fill, so every load waiting on it reissues. No line is acquired while it is valid in the cache, and no two MSHRs hold one line. A new miss takes a free MSHR, lowest number first, and otherwise an error record. An MSHR is not taken again before the GrantAck of its last grant has been transferred, and an error record is not taken in the cycle after its error grant's fill, because a load that took it then would count that fill as its own.
+``rsp_tag`` is 0 on a hit and has no meaning with status 2 or 3, and ``rsp_data`` is kept from the previous response on a miss. Every MSHR rule of this section and of the maintenance table applies to the MSHRs as they stand in the C2 of a miss: the status and the tag, the merge in the cycle of a fill and the cycle after it, the freeing at the end of M2+1 and the taking of a free MSHR or an error record. Two misses of one line in one cycle share one MSHR and get the same tag. When both pipes need a new MSHR for two lines in one cycle, pipe 0 takes the first free one. A miss with tag T is followed by exactly one raise of ``l1fill_valid`` with ``l1fill_tag`` = T, in its C2 or later. An MSHR stays matchable in the cycle of its fill and the cycle after it, so a miss of a load accepted before the tags change merges into it. An MSHR that is filled or turned into an error record raises the fill port in the cycle of its fill, so every load waiting on it reissues. No line is acquired while it is valid in the cache, and no two MSHRs hold one line. A new miss takes a free MSHR, lowest number first, and otherwise an error record, which stops answering at the end of that C2. An MSHR is not taken again before the GrantAck of its last grant has been transferred, and an error record is not taken in the cycle after its error grant's fill, because a load that took it then would count that fill, which came in its C1, as its own.
 
 Store lanes are ready from a register. ``l1st0_ready`` is high in a cycle when the cache holds the line of the lane 0 payload in E or M, has looked it up since the last change of any tag of its set, holds no maintenance operation of its set in MA or M0 of the previous cycle, and writes nothing else in its bank in this cycle. ``l1st1_ready`` needs the same for its payload and also ``l1st0_ready`` and a bank other than lane 0's. A payload is looked up through the shared tag port in a cycle in which M0 is empty, and both lanes are looked up together when they hold one line, so a lane can be ready in the cycle after its payload appears. After a two-lane transfer the two new payloads wait at least one cycle. A payload whose line is not held exclusively gets an MSHR with GetM and is looked up again after the grant. While the line has a GetS outstanding, the GetM waits for its fill. A payload on a line that has an error record is accepted and dropped (below).
 
@@ -1196,8 +1198,10 @@ Timing
      - Output
    * - load request transfer
      - ``l1ld{0,1}_rsp_valid`` in N+2
-   * - load miss that allocates an MSHR
+   * - load request (C1) that misses and allocates an MSHR
      - ``acq_valid`` from N+3 at the earliest, and no later than N+3 when ``acq_ready`` is high and no older MSHR is waiting to send
+   * - WbAck of a line whose acquire is held behind its writeback
+     - ``acq_valid`` of the held acquire from N+3 at the earliest, and no later than N+3 when ``acq_ready`` is high and no older MSHR is waiting to send
    * - grant transfer (MA)
      - eviction notice in N+2, ``l1fill_valid``, ``gack_valid`` in N+3, loads accepted from N+4 hit, writeback from N+4
    * - snoop transfer (MA)
@@ -1257,7 +1261,7 @@ Errors
    * - Case
      - Outcome
    * - grant with ``gnt_err``
-     - the MSHR becomes an error record of its line. Loads of the line get status 3 and atomics ``err``, store-lane payloads are accepted and dropped, each drop sets ERR_STATUS.STORE_DROPPED (ERR_STATUS.OVERFLOW when it was set already) and raises ``l1d_err``. The record answers until its MSHR is taken for a new miss, which prefers free MSHRs
+     - the MSHR becomes an error record of its line. Loads of the line get status 3, LR and AMOs get ``err``, and an SC fails. Store-lane payloads are accepted and dropped, each drop sets ERR_STATUS.STORE_DROPPED (ERR_STATUS.OVERFLOW when it was set already) and raises ``l1d_err``. The record answers until its MSHR is taken for a new miss, which prefers free MSHRs
    * - every MSHR busy
      - load status 2. Store lanes and atomics wait
    * - writeback buffer full
