@@ -250,6 +250,8 @@ module chl_l1d_maint (
   reg [SRSP_CNT_W-1:0] mt_srsp_credit;
   reg [HOLD_W-1:0] mt_hold_count;
   reg [LINE_W-1:0] mt_hold_line;
+  reg mt_getm_after;
+  reg [SET_W-1:0] mt_getm_set_after;
 
   // M0
   reg mt_valid_m0;
@@ -331,20 +333,29 @@ module chl_l1d_maint (
   wire snp_lr_held = at_lr_hold & (snp_line == at_resv_line);
   wire snp_gnt_held = (mt_hold_count != {HOLD_W{1'b0}}) & (snp_line == mt_hold_line);
 
-  wire gnt_ok = gnt_valid & ~gnt_set_busy & ~mt_atomic_m0 & ~mt_gnt_busy &
+  // A GetM grant keeps MA empty in its M2 and closed to its set in the cycle after. The store
+  // lane that waited on it then finds M0 free for its lookup and is ready before another op of
+  // the set can take the line.
+  wire getm_fill_m2 = mt_fill_valid_m2 & (mt_getm_m2 == ACQ_GETM);
+  wire gnt_set_after = mt_getm_after & (mt_getm_set_after == gnt_set);
+  wire snp_set_after = mt_getm_after & (mt_getm_set_after == snp_set);
+  wire at_set_after = mt_getm_after & (mt_getm_set_after == at_set);
+
+  wire gnt_ok = gnt_valid & ~gnt_set_busy & ~gnt_set_after & ~mt_atomic_m0 & ~mt_gnt_busy &
       (mt_wb_credit != {WB_CNT_W{1'b0}});
-  wire snp_ok = snp_valid & ~snp_set_busy & ~snp_lr_held & ~snp_gnt_held &
+  wire snp_ok = snp_valid & ~snp_set_busy & ~snp_set_after & ~snp_lr_held & ~snp_gnt_held &
       (mt_srsp_credit != {SRSP_CNT_W{1'b0}});
-  wire at_ok = at_step_valid & ~at_set_busy;
+  wire at_ok = at_step_valid & ~at_set_busy & ~at_set_after;
+  wire ma_run = mt_run & ~getm_fill_m2;
 
   // MA: one operation a cycle, mt_turn first and then in source order
   wire turn_gnt = mt_turn == OPK_GRANT;
   wire turn_snp = mt_turn == OPK_SNOOP;
   wire turn_at = mt_turn == OPK_ATOMIC;
 
-  wire pick_gnt = mt_run & gnt_ok & (turn_gnt | (turn_snp & ~snp_ok & ~at_ok) | (turn_at & ~at_ok));
-  wire pick_snp = mt_run & snp_ok & (turn_snp | (turn_at & ~at_ok & ~gnt_ok) | (turn_gnt & ~gnt_ok));
-  wire pick_at = mt_run & at_ok & (turn_at | (turn_gnt & ~gnt_ok & ~snp_ok) | (turn_snp & ~snp_ok));
+  wire pick_gnt = ma_run & gnt_ok & (turn_gnt | (turn_snp & ~snp_ok & ~at_ok) | (turn_at & ~at_ok));
+  wire pick_snp = ma_run & snp_ok & (turn_snp | (turn_at & ~at_ok & ~gnt_ok) | (turn_gnt & ~gnt_ok));
+  wire pick_at = ma_run & at_ok & (turn_at | (turn_gnt & ~gnt_ok & ~snp_ok) | (turn_snp & ~snp_ok));
 
   assign gnt_ready = pick_gnt;
   assign snp_ready = pick_snp;
@@ -585,6 +596,17 @@ module chl_l1d_maint (
       mt_hold_line  <= mt_line_m2;
     end else if (mt_hold_count != {HOLD_W{1'b0}}) begin
       mt_hold_count <= mt_hold_count - 1'b1;
+    end
+  end
+
+  // set of a GetM grant in the cycle after its M2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mt_getm_after <= 1'b0;
+      mt_getm_set_after <= {SET_W{1'b0}};
+    end else begin
+      mt_getm_after <= getm_fill_m2;
+      if (getm_fill_m2) mt_getm_set_after <= mt_line_m2[SET_W-1:0];
     end
   end
 
