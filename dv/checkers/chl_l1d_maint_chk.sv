@@ -306,6 +306,30 @@ module chl_l1d_maint_chk (
     end
   end
 
+  // GetM grants in M2 and their sets in the cycle after
+  logic getm_in_m2;
+  logic getm_after;
+  logic [SET_W-1:0] getm_set_after;
+  logic [SET_W-1:0] getm_set;
+  logic getm_set_offered;
+
+  always_comb getm_in_m2 = op_grant[2] && op_getm[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) getm_after <= 1'b0;
+    else getm_after <= getm_in_m2;
+  end
+
+  always_ff @(posedge clk) getm_set_after <= op_set[2];
+
+  always_comb begin
+    getm_set = getm_in_m2 ? op_set[2] : getm_set_after;
+    getm_set_offered = (getm_in_m2 || getm_after) &&
+        ((gnt_valid && ms_gnt_line[SET_W-1:0] == getm_set) ||
+         (snp_valid && snp_line[SET_W-1:0] == getm_set) ||
+         (at_step_valid && at_step_line[SET_W-1:0] == getm_set));
+  end
+
   // messages owed on the ports
   logic [COUNT_W-1:0] gack_owed;
   logic [COUNT_W-1:0] srsp_owed;
@@ -519,6 +543,15 @@ module chl_l1d_maint_chk (
   assert property (@(posedge clk) disable iff (!rst_n) snp_fire |-> !snoop_grant_held)
   else $error("chl_l1d_maint: snoop of line %h accepted in the grant hold", $sampled(snp_line));
 
+  a_getm_m2_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) getm_in_m2 |-> !mt_ma_valid)
+  else $error("chl_l1d_maint: operation accepted in the M2 of a GetM grant");
+
+  a_getm_set_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      getm_after && mt_ma_valid |-> mt_ma_set != getm_set_after)
+  else $error("chl_l1d_maint: set %0d accepted just after its GetM M2", $sampled(mt_ma_set));
+
   // stages
   a_atomic_m1 :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> mt_at_m1 == op_atomic[1])
@@ -712,6 +745,9 @@ module chl_l1d_maint_chk (
   c_buffer_answers :
   cover property (@(posedge clk) disable iff (!rst_n)
       srsp_valid && snoop_known && snoop_buffered[snoop_head]);
+
+  c_getm_set_blocked :
+  cover property (@(posedge clk) disable iff (!rst_n) getm_set_offered);
 
   c_response_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) mt_srsp_credit == '0);
