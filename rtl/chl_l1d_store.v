@@ -32,6 +32,7 @@ module chl_l1d_store (
     st_acq_line,
     ms_st_own,
     ms_st_id,
+    ms_error_taken,
     mt_fill_valid_m2,
     mt_fill_id_m2,
     st_busy_valid,
@@ -85,6 +86,7 @@ module chl_l1d_store (
   output [LINE_W-1:0] st_acq_line;
   input [OWN_W-1:0] ms_st_own;
   input [MSHR_TAG_W-1:0] ms_st_id;
+  input [L1D_MSHRS-1:0] ms_error_taken;
   input mt_fill_valid_m2;
   input [MSHR_TAG_W-1:0] mt_fill_id_m2;
   output [2-1:0] st_busy_valid;
@@ -107,6 +109,18 @@ module chl_l1d_store (
     end
   endfunction
 
+  function taken_at;
+    input [L1D_MSHRS-1:0] taken;
+    input [MSHR_TAG_W-1:0] id;
+    integer entry;
+    begin
+      taken_at = 1'b0;
+      for (entry = 0; entry < L1D_MSHRS; entry = entry + 1) begin
+        if (taken[entry] && id == entry[MSHR_TAG_W-1:0]) taken_at = 1'b1;
+      end
+    end
+  endfunction
+
   reg st_run;
   reg [LANES-1:0] st_ready;
 
@@ -118,7 +132,7 @@ module chl_l1d_store (
   reg [LANES*BANK_W-1:0] st_res_bank;
   reg [LANES-1:0] st_res_error;
 
-  // ownership waits of each lane position
+  // ownership waits of each lane position, and the record of an error verdict
   reg [LANES-1:0] st_wait_fill;
   reg [LANES*MSHR_TAG_W-1:0] st_wait_id;
 
@@ -172,15 +186,19 @@ module chl_l1d_store (
   // on one lookup
   wire [LANES-1:0] st_ask = {res_asks[1] & (~res_asks[0] | res_same_line), res_asks[0]};
   wire own_taken = ms_st_own == OWN_TAKEN;
-  wire own_error = ms_st_own == OWN_ERROR;
   wire taken_filled = mt_fill_valid_m2 & (mt_fill_id_m2 == ms_st_id);
+
+  // An error record taken for a new miss in this cycle gives no verdict, so that no payload
+  // transferred after that miss's C2 is dropped.
+  wire own_error = (ms_st_own == OWN_ERROR) & ~taken_at(ms_error_taken, ms_st_id);
 
   assign st_acq_valid = |res_asks;
   assign st_acq_line  = res_asks[0] ? st_res_line[0+:LINE_W] : st_res_line[LINE_W+:LINE_W];
 
   // each position after this cycle's lookup, answer, fill and tag writes
   // A tag write of the set ends the result and every wait, including a write in the lookup
-  // cycle, because the lookup saw the tags before it.
+  // cycle, because the lookup saw the tags before it. An error verdict also ends when its record
+  // is taken, which writes no tag, and the payload is looked up again.
   wire [LANES-1:0] cur_valid;
   wire [LANES*STATE_W-1:0] cur_state;
   wire [LANES*WAY_W-1:0] cur_way;
@@ -203,10 +221,12 @@ module chl_l1d_store (
       wire keep = lane_valid[lane] & ~written;
       wire [MSHR_TAG_W-1:0] wait_id = st_wait_id[lane*MSHR_TAG_W+:MSHR_TAG_W];
       wire filled = mt_fill_valid_m2 & (mt_fill_id_m2 == wait_id);
+      wire record_gone = st_res_error[lane] & taken_at(ms_error_taken, wait_id);
 
       // A retry looks the line up again at once instead of waiting for a fill, because the MSHRs
       // also answer retry while an entry waits for its GrantAck, which no fill announces.
-      assign cur_valid[lane] = keep & (look | (st_res_valid[lane] & ~(ask & ~own_error)));
+      assign cur_valid[lane] = keep & (look | (st_res_valid[lane] & ~(ask & ~own_error) &
+          ~record_gone));
       assign cur_state[lane*STATE_W+:STATE_W] = look ? look_state :
           st_res_state[lane*STATE_W+:STATE_W];
       assign cur_way[lane*WAY_W+:WAY_W] = look ? tag_sh_way : st_res_way[lane*WAY_W+:WAY_W];
