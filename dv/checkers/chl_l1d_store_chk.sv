@@ -32,6 +32,7 @@ module chl_l1d_store_chk (
     st_acq_line,
     ms_st_own,
     ms_st_id,
+    ms_error_taken,
     mt_fill_valid_m2,
     mt_fill_id_m2,
     st_busy_valid,
@@ -93,6 +94,7 @@ module chl_l1d_store_chk (
   input [LINE_W-1:0] st_acq_line;
   input [OWN_W-1:0] ms_st_own;
   input [MSHR_TAG_W-1:0] ms_st_id;
+  input [L1D_MSHRS-1:0] ms_error_taken;
   input mt_fill_valid_m2;
   input [MSHR_TAG_W-1:0] mt_fill_id_m2;
   input [2-1:0] st_busy_valid;
@@ -115,6 +117,45 @@ module chl_l1d_store_chk (
   input [2-1:0] st_wait_fill;
 
   localparam LANES = 2;
+
+  // error records that the answers name, until they are taken for a new miss
+  // A record taken in the cycle of its answer is gone from that cycle on.
+  logic [L1D_MSHRS-1:0] record_live;
+  logic [LINE_W-1:0] record_line[L1D_MSHRS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_live <= '0;
+    end else begin
+      for (int entry = 0; entry < L1D_MSHRS; entry++) begin
+        if (ms_error_taken[entry]) record_live[entry] <= 1'b0;
+        else if (st_acq_valid && ms_st_own == OWN_ERROR && int'(ms_st_id) == entry)
+          record_live[entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < L1D_MSHRS; entry++) begin
+      if (st_acq_valid && ms_st_own == OWN_ERROR && int'(ms_st_id) == entry)
+        record_line[entry] <= st_acq_line;
+    end
+  end
+
+  // standing records of a line, and whether one of them is taken in this cycle
+  function automatic logic record_stands(logic [LINE_W-1:0] line);
+    for (int entry = 0; entry < L1D_MSHRS; entry++) begin
+      if (record_live[entry] && record_line[entry] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic record_ends(logic [LINE_W-1:0] line);
+    for (int entry = 0; entry < L1D_MSHRS; entry++) begin
+      if (record_live[entry] && record_line[entry] == line && ms_error_taken[entry]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // lanes by position
   logic [LANES-1:0] lane_valid;
@@ -152,7 +193,7 @@ module chl_l1d_store_chk (
 
     // a held lane 0 result that nothing blocks in the next cycle
     lane0_free = l1st0_valid && !lane_take[0] && st_res_valid[0] &&
-        (res_owned[0] || st_res_error[0]) && !mt_grant_m1 &&
+        (res_owned[0] || (st_res_error[0] && !record_ends(res_line[0]))) && !mt_grant_m1 &&
         !(mt_ma_valid && mt_ma_set == res_set[0]) &&
         !(mt_look_valid_m0 && mt_look_set_m0 == res_set[0]) &&
         !(mt_state_we_m1 && mt_state_set_m1 == res_set[0]) &&
@@ -318,6 +359,12 @@ module chl_l1d_store_chk (
             "chl_l1d_store: lane %0d ready on bank %0d of an atomic write", lane, res_bank[lane]
         );
 
+      a_verdict_on_record :
+      assert property (@(posedge clk) disable iff (!rst_n) st_res_error[lane] |-> record_stands(
+          res_line[lane]
+      ))
+      else $error("chl_l1d_store: lane %0d keeps an error verdict without a standing record", lane);
+
       a_transfer_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
                        lane_take[lane] |-> st_write_valid[lane] != lane_drop[lane])
@@ -352,6 +399,15 @@ module chl_l1d_store_chk (
   assert property (@(posedge clk) disable iff (!rst_n) st_acq_valid |-> acq_asked != '0)
   else $error("chl_l1d_store: ownership asked without a result of the line since its last lookup");
 
+  // drops only on a standing record
+  a_drop_on_standing_record :
+  assert property (@(posedge clk) disable iff (!rst_n) st_err_valid |-> record_stands(st_err_line))
+  else
+    $error(
+        "chl_l1d_store: line %h dropped after its error record was taken or without one",
+        st_err_line
+    );
+
   // from the second edge of a reset, so that a reset held from time zero has taken effect
   logic reset_held;
 
@@ -385,6 +441,10 @@ module chl_l1d_store_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
                   l1st0_valid && st_res_valid[0] && res_owned[0] && !l1st0_ready &&
                   (ma_last && ma_set_last == res_set[0]));
+
+  c_verdict_record_taken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  st_res_error != '0 && (record_live & ms_error_taken) != '0);
 
   c_write_in_ma :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -431,6 +491,7 @@ bind chl_l1d_store chl_l1d_store_chk #(
     .st_acq_line(st_acq_line),
     .ms_st_own(ms_st_own),
     .ms_st_id(ms_st_id),
+    .ms_error_taken(ms_error_taken),
     .mt_fill_valid_m2(mt_fill_valid_m2),
     .mt_fill_id_m2(mt_fill_id_m2),
     .st_busy_valid(st_busy_valid),
