@@ -16,7 +16,8 @@ module store_lanes (
     at_write_next,
     at_write_next_bank,
     ms_st_own,
-    ms_st_id
+    ms_st_id,
+    ms_error_taken
 );
   localparam L1D_SETS = 4;
   localparam L1D_WAYS = 2;
@@ -50,6 +51,7 @@ module store_lanes (
   input [BANK_W-1:0] at_write_next_bank;
   input [OWN_W-1:0] ms_st_own;
   input [MSHR_TAG_W-1:0] ms_st_id;
+  input [L1D_MSHRS-1:0] ms_error_taken;
 
   // reset in the first cycle only
   reg  init = 1'b1;
@@ -294,6 +296,7 @@ module store_lanes (
       .st_acq_line(st_acq_line),
       .ms_st_own(ms_st_own),
       .ms_st_id(ms_st_id),
+      .ms_error_taken(ms_error_taken),
       .mt_fill_valid_m2(mt_fill_valid_m2),
       .mt_fill_id_m2(mt_fill_id_m2),
       .st_busy_valid(st_busy_valid),
@@ -416,6 +419,41 @@ module store_lanes (
     end
   end
 
+  // error records named by the answers, until they are taken for a new miss
+  wire answer_error = st_acq_valid & (ms_st_own == OWN_ERROR);
+  reg [L1D_MSHRS-1:0] record_live;
+  reg [L1D_MSHRS*LINE_W-1:0] record_line;
+  reg drop_on_record;
+
+  always @(posedge clk) begin
+    for (int record = 0; record < L1D_MSHRS; record = record + 1) begin
+      if (init || ms_error_taken[record]) record_live[record] <= 1'b0;
+      else if (answer_error && ms_st_id == record) record_live[record] <= 1'b1;
+      if (answer_error && ms_st_id == record) record_line[record*LINE_W+:LINE_W] <= st_acq_line;
+    end
+  end
+
+  // an mshr holds one line, and a record keeps its line until it is taken
+  always @(*) begin
+    if (!init && answer_error) begin
+      assume (int'(ms_st_id) < L1D_MSHRS);
+      if (record_live[ms_st_id]) assume (record_line[ms_st_id*LINE_W+:LINE_W] == st_acq_line);
+    end
+  end
+
+  always @(*) begin
+    drop_on_record = 1'b0;
+    for (int record = 0; record < L1D_MSHRS; record = record + 1) begin
+      if (record_live[record] && record_line[record*LINE_W+:LINE_W] == st_err_line)
+        drop_on_record = 1'b1;
+    end
+  end
+
+  // a drop needs a record of its line that was not taken before this cycle
+  always @(*) begin
+    if (!init && st_err_valid) assert (drop_on_record);
+  end
+
   // A payload on lane 0 whose line is held in E or M is transferred no later than the cycle after
   // its first cycle on lane 0, while MA to M2 are empty and no atomic write is announced.
   localparam BOUND = 1;
@@ -450,6 +488,7 @@ module store_lanes (
       wire [BANK_W-1:0] bank = dut.st_res_bank[lane*BANK_W+:BANK_W];
       wire waits = dut.st_wait_fill[lane];
       wire error = dut.st_res_error[lane];
+      wire [MSHR_TAG_W-1:0] wait_id = dut.st_wait_id[lane*MSHR_TAG_W+:MSHR_TAG_W];
       wire lane_valid = lane ? l1st1_valid : l1st0_valid;
       wire [DW_W-1:0] lane_addr = lane ? l1st1_addr : l1st0_addr;
       wire [WAY_W+STATE_W-1:0] line_found = find(tag_value, tag_state, line);
@@ -469,6 +508,11 @@ module store_lanes (
           end
           if (waits || error) assert (!owned(found));
           if (valid) assert (!waits);
+          if (error) begin
+            assert (int'(wait_id) < L1D_MSHRS);
+            assert (record_live[wait_id]);
+            assert (record_line[wait_id*LINE_W+:LINE_W] == line);
+          end
         end
       end
     end
@@ -476,6 +520,7 @@ module store_lanes (
 
   // cases the properties must meet
   wire [MSHR_TAG_W-1:0] wait_id0 = dut.st_wait_id[0+:MSHR_TAG_W];
+  wire [MSHR_TAG_W-1:0] wait_id1 = dut.st_wait_id[MSHR_TAG_W+:MSHR_TAG_W];
 
   always @(*) begin
     if (!init) begin
@@ -486,6 +531,8 @@ module store_lanes (
       cover (dut.st_wait_fill[0] && mt_fill_valid_m2 && mt_fill_id_m2 == wait_id0);
       cover (st_acq_valid && ms_st_own == OWN_RETRY && dut.st_ask == 2'b11);
       cover (st_err_valid && st_write_valid[0]);
+      cover (dut.st_res_error[0] && ms_error_taken[wait_id0]);
+      cover (lane_take == 2'b01 && dut.st_res_error[1] && ms_error_taken[wait_id1]);
       cover (st_write_valid[0] && at_write_valid);
       cover (waited == BOUND);
     end
