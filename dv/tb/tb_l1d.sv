@@ -75,10 +75,11 @@ module tb_l1d
     return m;
   endfunction
 
+  // pipe 1 refused on a bank that pipe 0 needs, in every mode
   assign l1ld0_req_ready = rst_n && !refuse0;
-  assign l1ld1_req_ready = rst_n && !refuse1 && (all_hit ||
+  assign l1ld1_req_ready = rst_n && !refuse1 &&
       !(l1ld0_req_valid && |(banks(l1ld0_req_addr, l1ld0_req_size) &
-                             banks(l1ld1_req_addr, l1ld1_req_size))));
+                             banks(l1ld1_req_addr, l1ld1_req_size)));
 
   function automatic bit present(longint line);
     if (all_hit) return 1;
@@ -267,6 +268,8 @@ module tb_l1d
       if (coh_valid && coh_ready) begin
         longint line;
         line = longint'(coh_line);
+        // all_hit would keep hitting a line that the transfer takes out of the L1D
+        if (all_hit) fail("coherence transfer while every access hits");
         line_present[line] = 0;
         st_coh++;
         if (coh_kind == COH_INVALIDATE && is_remote(line)) remote_write(line);
@@ -363,12 +366,12 @@ module tb_l1d
       fill_now = pick_fill();
       l1fill_valid = fill_now >= 0;
       l1fill_tag = fill_now >= 0 ? 4'(fill_now) : 4'(rand32());
-      refuse0 = !all_hit && (pct(pct_conflict) || conflict_force[0] > 0);
-      refuse1 = !all_hit && (pct(pct_conflict) || conflict_force[1] > 0);
+      refuse0 = pct(pct_conflict) || conflict_force[0] > 0;
+      refuse1 = pct(pct_conflict) || conflict_force[1] > 0;
       if (conflict_force[0] > 0) conflict_force[0]--;
       if (conflict_force[1] > 0) conflict_force[1]--;
-      l1st0_ready = all_hit || (!lane_hold && !pct(pct_lane_stall));
-      l1st1_ready = l1st0_ready && (all_hit || (!lane1_hold && !pct(pct_lane1_stall)));
+      l1st0_ready = !lane_hold && !pct(pct_lane_stall);
+      l1st1_ready = l1st0_ready && !lane1_hold && !pct(pct_lane1_stall);
       l1at_req_ready = !pct(pct_atomic_stall);
       drive_atomic_rsp();
     end
