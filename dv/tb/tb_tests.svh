@@ -380,9 +380,13 @@
   endtask
 
   // two loads and a store in each triple
+  // the two loads of a cycle share a bank about one time in eight, and the reissue of the refused one takes
+  // an address slot, so the share stays near 15/16
   task automatic t_throughput();
     int ops = 100000;
     int t0;
+    int refusals0;
+    int cycles;
     real used;
     make_pools(4, 0);
     all_hit = 1;
@@ -391,6 +395,7 @@
     req_log_on = 0;
     group_full = 1;
     t0 = cyc;
+    refusals0 = st_conflicts;
     while (st_loads + st_stores < ops) begin
       while (gen_seq - disp_seq < 12 && (gen_seq < ops)) begin
         int kinds = urand(0, 2);
@@ -406,10 +411,11 @@
       tick();
     end
     wait_idle();
-    used = 100.0 * xfer_count / (3.0 * (xfer_last - xfer_first + 1));
-    $display("throughput: %0.1f%% of two-load, one-store slots over %0d ops (%0d transfers in %0d cycles)", used, ops,
-             xfer_count, xfer_last - xfer_first + 1);
-    if (used < 95.0) fail($sformatf("throughput %0.1f%% is below 95%%", used));
+    cycles = xfer_last - xfer_first + 1;
+    used = 100.0 * xfer_count / (3.0 * cycles);
+    $display("throughput: %0.2f%% of two-load, one-store slots over %0d ops (%0d transfers in %0d cycles, %0d bank refusals)",
+             used, ops, xfer_count, cycles, st_conflicts - refusals0);
+    if (used < 95.0) fail($sformatf("throughput %0.2f%% is below 95%%", used));
   endtask
 
   task automatic t_fwd_full();
