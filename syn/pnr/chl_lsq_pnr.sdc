@@ -6,7 +6,7 @@ set output_delay_max 600
 set output_delay_min 50
 
 # l1d port budget, shared with the cache's constraints
-set l1d_arrival_max 150
+set l1d_launch_max 150
 set l1d_wire_max 30
 
 # ports driven by BUFx2 and loaded by four BUFx2 inputs (A pin 0.5065 fF in the RVT SS INVBUF library)
@@ -29,12 +29,10 @@ set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max $other_outputs
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
-# The cache times these ports from l1d_arrival_max after the edge, and every one of them is a register
-# output. They are held to that time less the wire between the blocks, counted from the register clock
-# pins without the insertion delay of this block's own clock tree, because the top gives both blocks
-# one balanced clock.
-set_max_delay [expr {$l1d_arrival_max - $l1d_wire_max}] -ignore_clock_latency \
-  -from [all_registers -clock_pins] -to $l1d_outputs
+# Every one of these ports is a register output, held to l1d_launch_max from its register clock pin
+# without the insertion delay of this block's own clock tree, because the top gives both blocks one
+# balanced clock. The cache times them from l1d_launch_max plus l1d_wire_max after the edge.
+set_max_delay $l1d_launch_max -ignore_clock_latency -from [all_registers -clock_pins] -to $l1d_outputs
 
 set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
 set_load $port_load [all_outputs]
