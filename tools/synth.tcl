@@ -34,6 +34,12 @@ foreach word $words {
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
+
+# The LSQ's L1D-facing outputs must leave from registers of their own, which a join with equal internal
+# registers would load with all of their readers.
+if {$top eq "chl_lsq"} {
+  set_keep_registers
+}
 read_rtl -top $top {*}$options {*}$sources
 
 # a combinational loop stops the run
