@@ -254,7 +254,7 @@ module chl_l1d (
   wire [LINE_W-1:0] at_acq_line;
   wire [OWN_W-1:0] ms_at_own;
   wire [MSHR_TAG_W-1:0] ms_at_id;
-  wire [L1D_MSHRS-1:0] ms_error_taken;
+  wire [L1D_MSHRS-1:0] ms_error;
   wire [LINE_W-1:0] ms_gnt_line;
   wire ms_gnt_kind;
   wire ms_gnt_waiting;
@@ -471,7 +471,7 @@ module chl_l1d (
       .at_acq_line(at_acq_line),
       .ms_at_own(ms_at_own),
       .ms_at_id(ms_at_id),
-      .ms_error_taken(ms_error_taken),
+      .ms_error(ms_error),
       .acq_valid(acq_valid),
       .acq_ready(acq_ready),
       .acq_id(acq_id),
@@ -531,7 +531,7 @@ module chl_l1d (
       .st_acq_line(st_acq_line),
       .ms_st_own(ms_st_own),
       .ms_st_id(ms_st_id),
-      .ms_error_taken(ms_error_taken),
+      .ms_error(ms_error),
       .mt_fill_valid_m2(mt_fill_valid_m2),
       .mt_fill_id_m2(mt_fill_id_m2),
       .st_busy_valid(st_busy_valid),

@@ -17,7 +17,7 @@ module chl_l1d_mshr (
     at_acq_line,
     ms_at_own,
     ms_at_id,
-    ms_error_taken,
+    ms_error,
     acq_valid,
     acq_ready,
     acq_id,
@@ -62,7 +62,7 @@ module chl_l1d_mshr (
   input [LINE_W-1:0] at_acq_line;
   output [OWN_W-1:0] ms_at_own;
   output [MSHR_TAG_W-1:0] ms_at_id;
-  output [L1D_MSHRS-1:0] ms_error_taken;
+  output [L1D_MSHRS-1:0] ms_error;
   output acq_valid;
   input acq_ready;
   output [MSHR_TAG_W-1:0] acq_id;
@@ -369,9 +369,6 @@ module chl_l1d_mshr (
   wire [L1D_MSHRS-1:0] ms_new_held = (ld0_new_c2 & {L1D_MSHRS{ld0_in_wb_c2}}) |
       (ld1_new_c2 & {L1D_MSHRS{ld1_in_wb_c2}}) | (st_new & {L1D_MSHRS{st_in_wb}}) |
       (at_new & {L1D_MSHRS{at_in_wb}});
-
-  // error records that a new miss takes in this cycle
-  assign ms_error_taken = ms_error & ms_new;
 
   // oldest entry to send that is not in the acquire register
   wire [L1D_MSHRS-1:0] acq_req = ms_to_send & ~ms_offered;

@@ -32,7 +32,7 @@ module chl_l1d_store (
     st_acq_line,
     ms_st_own,
     ms_st_id,
-    ms_error_taken,
+    ms_error,
     mt_fill_valid_m2,
     mt_fill_id_m2,
     st_busy_valid,
@@ -86,7 +86,7 @@ module chl_l1d_store (
   output [LINE_W-1:0] st_acq_line;
   input [OWN_W-1:0] ms_st_own;
   input [MSHR_TAG_W-1:0] ms_st_id;
-  input [L1D_MSHRS-1:0] ms_error_taken;
+  input [L1D_MSHRS-1:0] ms_error;
   input mt_fill_valid_m2;
   input [MSHR_TAG_W-1:0] mt_fill_id_m2;
   output [2-1:0] st_busy_valid;
@@ -109,14 +109,14 @@ module chl_l1d_store (
     end
   endfunction
 
-  function taken_at;
-    input [L1D_MSHRS-1:0] taken;
+  function record_at;
+    input [L1D_MSHRS-1:0] records;
     input [MSHR_TAG_W-1:0] id;
     integer entry;
     begin
-      taken_at = 1'b0;
+      record_at = 1'b0;
       for (entry = 0; entry < L1D_MSHRS; entry = entry + 1) begin
-        if (taken[entry] && id == entry[MSHR_TAG_W-1:0]) taken_at = 1'b1;
+        if (records[entry] && id == entry[MSHR_TAG_W-1:0]) record_at = 1'b1;
       end
     end
   endfunction
@@ -186,19 +186,18 @@ module chl_l1d_store (
   // on one lookup
   wire [LANES-1:0] st_ask = {res_asks[1] & (~res_asks[0] | res_same_line), res_asks[0]};
   wire own_taken = ms_st_own == OWN_TAKEN;
+  wire own_error = ms_st_own == OWN_ERROR;
   wire taken_filled = mt_fill_valid_m2 & (mt_fill_id_m2 == ms_st_id);
-
-  // An error record taken for a new miss in this cycle gives no verdict, so that no payload
-  // transferred after that miss's C2 is dropped.
-  wire own_error = (ms_st_own == OWN_ERROR) & ~taken_at(ms_error_taken, ms_st_id);
 
   assign st_acq_valid = |res_asks;
   assign st_acq_line  = res_asks[0] ? st_res_line[0+:LINE_W] : st_res_line[LINE_W+:LINE_W];
 
   // each position after this cycle's lookup, answer, fill and tag writes
   // A tag write of the set ends the result and every wait, including a write in the lookup
-  // cycle, because the lookup saw the tags before it. An error verdict also ends when its record
-  // is taken, which writes no tag, and the payload is looked up again.
+  // cycle, because the lookup saw the tags before it. An error verdict also ends when its MSHR
+  // is no longer an error record, and the payload is looked up again. The record is read from the
+  // MSHR state register, because the allocation of the cycle settles too late for the readies, so
+  // a payload transferred in the cycle after the miss that took the record may still be dropped.
   wire [LANES-1:0] cur_valid;
   wire [LANES*STATE_W-1:0] cur_state;
   wire [LANES*WAY_W-1:0] cur_way;
@@ -221,7 +220,7 @@ module chl_l1d_store (
       wire keep = lane_valid[lane] & ~written;
       wire [MSHR_TAG_W-1:0] wait_id = st_wait_id[lane*MSHR_TAG_W+:MSHR_TAG_W];
       wire filled = mt_fill_valid_m2 & (mt_fill_id_m2 == wait_id);
-      wire record_gone = st_res_error[lane] & taken_at(ms_error_taken, wait_id);
+      wire record_gone = st_res_error[lane] & ~record_at(ms_error, wait_id);
 
       // A retry looks the line up again at once instead of waiting for a fill, because the MSHRs
       // also answer retry while an entry waits for its GrantAck, which no fill announces.
