@@ -229,6 +229,7 @@
 `include "tb_cache_tests_perf.svh"
 `include "tb_cache_tests_misc.svh"
 `include "tb_cache_tests_model.svh"
+`include "tb_cache_tests_repair.svh"
 
   task automatic run_test();
     rng_stream = RNG_TEST;
@@ -275,6 +276,10 @@
       "model_msg_grant_to_sharer": test_model_msg_grant_to_sharer();
       "reset_snoop_first_cycle": test_reset_snoop_first_cycle();
       "err_drop_clear_same_cycle": test_err_drop_clear_same_cycle();
+      "repair_err_record_taken": test_repair_err_record_taken();
+      "repair_err_record_boundary": test_repair_err_record_boundary();
+      "repair_getm_snoop_hold": test_repair_getm_hold(0);
+      "repair_getm_grant_hold": test_repair_getm_hold(1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     stats();
