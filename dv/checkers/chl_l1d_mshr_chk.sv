@@ -17,7 +17,6 @@ module chl_l1d_mshr_chk (
     at_acq_line,
     ms_at_own,
     ms_at_id,
-    ms_error_taken,
     acq_valid,
     acq_ready,
     acq_id,
@@ -71,7 +70,6 @@ module chl_l1d_mshr_chk (
   input [LINE_W-1:0] at_acq_line;
   input [OWN_W-1:0] ms_at_own;
   input [MSHR_TAG_W-1:0] ms_at_id;
-  input [L1D_MSHRS-1:0] ms_error_taken;
   input acq_valid;
   input acq_ready;
   input [MSHR_TAG_W-1:0] acq_id;
@@ -539,16 +537,6 @@ module chl_l1d_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (ms_waiting & last_taken) == last_held_new)
   else $error("chl_l1d_mshr: a new entry waits for a writeback that does not hold its line");
 
-  a_error_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) ms_error_taken == (taken_new & ms_error))
-  else
-    $error(
-        "chl_l1d_mshr: error records taken %b, the answers took %b of records %b",
-        ms_error_taken,
-        taken_new,
-        ms_error
-    );
-
   a_takes_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) takes_distinct)
   else $error("chl_l1d_mshr: two requests of one cycle took one entry");
@@ -800,7 +788,6 @@ bind chl_l1d_mshr chl_l1d_mshr_chk #(
     .at_acq_line(at_acq_line),
     .ms_at_own(ms_at_own),
     .ms_at_id(ms_at_id),
-    .ms_error_taken(ms_error_taken),
     .acq_valid(acq_valid),
     .acq_ready(acq_ready),
     .acq_id(acq_id),

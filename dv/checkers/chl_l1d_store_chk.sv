@@ -32,7 +32,7 @@ module chl_l1d_store_chk (
     st_acq_line,
     ms_st_own,
     ms_st_id,
-    ms_error_taken,
+    ms_error,
     mt_fill_valid_m2,
     mt_fill_id_m2,
     st_busy_valid,
@@ -94,7 +94,7 @@ module chl_l1d_store_chk (
   input [LINE_W-1:0] st_acq_line;
   input [OWN_W-1:0] ms_st_own;
   input [MSHR_TAG_W-1:0] ms_st_id;
-  input [L1D_MSHRS-1:0] ms_error_taken;
+  input [L1D_MSHRS-1:0] ms_error;
   input mt_fill_valid_m2;
   input [MSHR_TAG_W-1:0] mt_fill_id_m2;
   input [2-1:0] st_busy_valid;
@@ -118,8 +118,9 @@ module chl_l1d_store_chk (
 
   localparam LANES = 2;
 
-  // error records that the answers name, until they are taken for a new miss
-  // A record taken in the cycle of its answer is gone from that cycle on.
+  // error records that the answers name, until their MSHR is no longer an error record
+  // A new miss that takes a record in cycle N clears the MSHR's error state at the end of N, so a
+  // drop is allowed up to N+1.
   logic [L1D_MSHRS-1:0] record_live;
   logic [LINE_W-1:0] record_line[L1D_MSHRS];
 
@@ -128,7 +129,7 @@ module chl_l1d_store_chk (
       record_live <= '0;
     end else begin
       for (int entry = 0; entry < L1D_MSHRS; entry++) begin
-        if (ms_error_taken[entry]) record_live[entry] <= 1'b0;
+        if (!ms_error[entry]) record_live[entry] <= 1'b0;
         else if (st_acq_valid && ms_st_own == OWN_ERROR && int'(ms_st_id) == entry)
           record_live[entry] <= 1'b1;
       end
@@ -141,21 +142,6 @@ module chl_l1d_store_chk (
         record_line[entry] <= st_acq_line;
     end
   end
-
-  // standing records of a line, and whether one of them is taken in this cycle
-  function automatic logic record_stands(logic [LINE_W-1:0] line);
-    for (int entry = 0; entry < L1D_MSHRS; entry++) begin
-      if (record_live[entry] && record_line[entry] == line) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic record_ends(logic [LINE_W-1:0] line);
-    for (int entry = 0; entry < L1D_MSHRS; entry++) begin
-      if (record_live[entry] && record_line[entry] == line && ms_error_taken[entry]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
 
   // lanes by position
   logic [LANES-1:0] lane_valid;
@@ -171,6 +157,9 @@ module chl_l1d_store_chk (
   logic [LANES-1:0] acq_owned;
   logic [LANES-1:0] acq_asked;
   logic lane0_free;
+  logic [LANES-1:0] verdict_record;
+  logic [LANES-1:0] verdict_record_ends;
+  logic drop_record;
 
   always_comb begin
     lane_valid = {l1st1_valid, l1st0_valid};
@@ -191,9 +180,23 @@ module chl_l1d_store_chk (
     end
     lane_drop = lane_take & st_res_error;
 
+    // standing records of the result lines and of the dropped line
+    verdict_record = '0;
+    verdict_record_ends = '0;
+    drop_record = 1'b0;
+    for (int entry = 0; entry < L1D_MSHRS; entry++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (record_live[entry] && record_line[entry] == res_line[lane]) begin
+          verdict_record[lane] = 1'b1;
+          if (!ms_error[entry]) verdict_record_ends[lane] = 1'b1;
+        end
+      end
+      if (record_live[entry] && record_line[entry] == st_err_line) drop_record = 1'b1;
+    end
+
     // a held lane 0 result that nothing blocks in the next cycle
     lane0_free = l1st0_valid && !lane_take[0] && st_res_valid[0] &&
-        (res_owned[0] || (st_res_error[0] && !record_ends(res_line[0]))) && !mt_grant_m1 &&
+        (res_owned[0] || (st_res_error[0] && !verdict_record_ends[0])) && !mt_grant_m1 &&
         !(mt_ma_valid && mt_ma_set == res_set[0]) &&
         !(mt_look_valid_m0 && mt_look_set_m0 == res_set[0]) &&
         !(mt_state_we_m1 && mt_state_set_m1 == res_set[0]) &&
@@ -360,9 +363,7 @@ module chl_l1d_store_chk (
         );
 
       a_verdict_on_record :
-      assert property (@(posedge clk) disable iff (!rst_n) st_res_error[lane] |-> record_stands(
-          res_line[lane]
-      ))
+      assert property (@(posedge clk) disable iff (!rst_n) st_res_error[lane] |-> verdict_record[lane])
       else $error("chl_l1d_store: lane %0d keeps an error verdict without a standing record", lane);
 
       a_transfer_kept :
@@ -401,11 +402,13 @@ module chl_l1d_store_chk (
 
   // drops only on a standing record
   a_drop_on_standing_record :
-  assert property (@(posedge clk) disable iff (!rst_n) st_err_valid |-> record_stands(st_err_line))
+  assert property (@(posedge clk) disable iff (!rst_n) st_err_valid |-> drop_record)
   else
     $error(
         "chl_l1d_store: line %h dropped after its error record was taken or without one",
-        st_err_line
+        $sampled(
+            st_err_line
+        )
     );
 
   // from the second edge of a reset, so that a reset held from time zero has taken effect
@@ -444,7 +447,7 @@ module chl_l1d_store_chk (
 
   c_verdict_record_taken :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  st_res_error != '0 && (record_live & ms_error_taken) != '0);
+                  st_res_error != '0 && (record_live & ~ms_error) != '0);
 
   c_write_in_ma :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -491,7 +494,7 @@ bind chl_l1d_store chl_l1d_store_chk #(
     .st_acq_line(st_acq_line),
     .ms_st_own(ms_st_own),
     .ms_st_id(ms_st_id),
-    .ms_error_taken(ms_error_taken),
+    .ms_error(ms_error),
     .mt_fill_valid_m2(mt_fill_valid_m2),
     .mt_fill_id_m2(mt_fill_id_m2),
     .st_busy_valid(st_busy_valid),
