@@ -60,7 +60,6 @@ module mshr_rules (
   wire [MSHR_TAG_W-1:0] ms_st_id;
   wire [OWN_W-1:0] ms_at_own;
   wire [MSHR_TAG_W-1:0] ms_at_id;
-  wire [ENTRIES-1:0] ms_error_taken;
   wire acq_valid;
   wire [MSHR_TAG_W-1:0] acq_id;
   wire [LINE_W-1:0] acq_line;
@@ -100,7 +99,6 @@ module mshr_rules (
       .at_acq_line(at_acq_line),
       .ms_at_own(ms_at_own),
       .ms_at_id(ms_at_id),
-      .ms_error_taken(ms_error_taken),
       .acq_valid(acq_valid),
       .acq_ready(acq_ready),
       .acq_id(acq_id),
@@ -582,12 +580,6 @@ module mshr_rules (
         if (exp_at_own == OWN_TAKEN) assert (ms_at_id == exp_at_id);
       end
 
-      // error records taken for a new miss
-      for (int entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        assert (ms_error_taken[entry] ==
-                (taken_new[entry] && state_of(ref_state, entry) == REF_ERROR));
-      end
-
       // grant lookup
       if (int'(gnt_id) < ENTRIES) begin
         assert (ms_gnt_waiting == (state_of(ref_state, gnt_id) == REF_SENT));
@@ -628,7 +620,6 @@ module mshr_rules (
       cover (st_takes && at_acq_valid && at_acq_line == st_acq_line);
       cover (ld0_miss_valid_c2 && exp_ld0_status == L1_ERROR);
       cover (st_acq_valid && exp_st_own == OWN_ERROR);
-      cover (st_acq_valid && exp_st_own == OWN_ERROR && ms_error_taken[st_holder]);
       cover (fresh_due);
       cover (ref_acq_valid && acq_ready && next_acq_valid);
       cover (bound_reached);

@@ -17,7 +17,7 @@ module store_lanes (
     at_write_next_bank,
     ms_st_own,
     ms_st_id,
-    ms_error_taken
+    ms_error
 );
   localparam L1D_SETS = 4;
   localparam L1D_WAYS = 2;
@@ -51,7 +51,7 @@ module store_lanes (
   input [BANK_W-1:0] at_write_next_bank;
   input [OWN_W-1:0] ms_st_own;
   input [MSHR_TAG_W-1:0] ms_st_id;
-  input [L1D_MSHRS-1:0] ms_error_taken;
+  input [L1D_MSHRS-1:0] ms_error;
 
   // reset in the first cycle only
   reg  init = 1'b1;
@@ -296,7 +296,7 @@ module store_lanes (
       .st_acq_line(st_acq_line),
       .ms_st_own(ms_st_own),
       .ms_st_id(ms_st_id),
-      .ms_error_taken(ms_error_taken),
+      .ms_error(ms_error),
       .mt_fill_valid_m2(mt_fill_valid_m2),
       .mt_fill_id_m2(mt_fill_id_m2),
       .st_busy_valid(st_busy_valid),
@@ -419,7 +419,7 @@ module store_lanes (
     end
   end
 
-  // error records named by the answers, until they are taken for a new miss
+  // error records named by the answers, until their mshr is no longer an error record
   wire answer_error = st_acq_valid & (ms_st_own == OWN_ERROR);
   reg [L1D_MSHRS-1:0] record_live;
   reg [L1D_MSHRS*LINE_W-1:0] record_line;
@@ -427,16 +427,17 @@ module store_lanes (
 
   always @(posedge clk) begin
     for (int record = 0; record < L1D_MSHRS; record = record + 1) begin
-      if (init || ms_error_taken[record]) record_live[record] <= 1'b0;
+      if (init || !ms_error[record]) record_live[record] <= 1'b0;
       else if (answer_error && ms_st_id == record) record_live[record] <= 1'b1;
       if (answer_error && ms_st_id == record) record_line[record*LINE_W+:LINE_W] <= st_acq_line;
     end
   end
 
-  // an mshr holds one line, and a record keeps its line until it is taken
+  // an error answer names an error record, which keeps its line until it is taken
   always @(*) begin
     if (!init && answer_error) begin
       assume (int'(ms_st_id) < L1D_MSHRS);
+      assume (ms_error[ms_st_id]);
       if (record_live[ms_st_id]) assume (record_line[ms_st_id*LINE_W+:LINE_W] == st_acq_line);
     end
   end
@@ -449,7 +450,7 @@ module store_lanes (
     end
   end
 
-  // a drop needs a record of its line that was not taken before this cycle
+  // a drop needs a record of its line that was an error record in the last cycle
   always @(*) begin
     if (!init && st_err_valid) assert (drop_on_record);
   end
@@ -531,8 +532,8 @@ module store_lanes (
       cover (dut.st_wait_fill[0] && mt_fill_valid_m2 && mt_fill_id_m2 == wait_id0);
       cover (st_acq_valid && ms_st_own == OWN_RETRY && dut.st_ask == 2'b11);
       cover (st_err_valid && st_write_valid[0]);
-      cover (dut.st_res_error[0] && ms_error_taken[wait_id0]);
-      cover (lane_take == 2'b01 && dut.st_res_error[1] && ms_error_taken[wait_id1]);
+      cover (dut.st_res_error[0] && !ms_error[wait_id0]);
+      cover (lane_take == 2'b01 && dut.st_res_error[1] && !ms_error[wait_id1]);
       cover (st_write_valid[0] && at_write_valid);
       cover (waited == BOUND);
     end
