@@ -22,6 +22,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The L1D-facing outputs must reach their pins within the port budget of the constraints, which has no
+# room for a buffer behind the driver of each register, so only the inputs get port buffers.
+export BUFFER_PORTS_ARGS = -inputs
+
 # floorplan
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
