@@ -13,6 +13,16 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/6_l1d_ports_$corner.rpt
 }
 
+# transition at each l1d-facing output, which the cache's constraints take for their lsq-side inputs
+foreach corner $::env(CORNERS) {
+  set file $::env(REPORTS_DIR)/6_l1d_slew_$corner.rpt
+  report_checks -path_delay max -corner $corner -to $l1d_outputs -group_path_count [llength $l1d_outputs] \
+    -endpoint_path_count 1 -fields {slew} > $file
+  set handle [open $file a]
+  puts $handle "l1d outputs [llength $l1d_outputs]"
+  close $handle
+}
+
 # signal nets between two or more pins that carry no wire
 set unrouted 0
 set signal_nets 0

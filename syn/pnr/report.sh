@@ -53,6 +53,21 @@ for corner in $corners; do
   printf '%-3s l1d port budget slack %9s ps\n' "$corner" "$(slack "$file")"
 done
 
+# transition at the l1d-facing outputs against the one that the cache's constraints give their lsq-side inputs
+transition_max=$(sed -n 's/^set lsq_transition_max \([0-9.]*\)$/\1/p' "$(dirname "$0")/../chl_l1d.sdc")
+[[ $transition_max =~ ^[0-9]+(\.[0-9]+)?$ ]] || die "no lsq_transition_max in the cache's constraints"
+for corner in $corners; do
+  file=$reports/6_l1d_slew_$corner.rpt
+  [ -f "$file" ] || die "no $file"
+  ports=$(sed -n 's/^l1d outputs \([0-9]*\)$/\1/p' "$file")
+  count=$(grep -c ' (out)$' "$file" || true)
+  [ -n "$ports" ] && [ "$count" -eq "$ports" ] || die "$count paths for ${ports:-no} l1d outputs in $file"
+  transition=$(grep ' (out)$' "$file" | awk '{ print $1 }' | sort -g | tail -n 1)
+  [[ $transition =~ ^[0-9]+(\.[0-9]+)?$ ]] || die "unread transition in $file"
+  printf '%-3s l1d port transition %8s ps at most, the cache takes %s ps\n' "$corner" "$transition" "$transition_max"
+  awk -v t="$transition" -v m="$transition_max" 'BEGIN { exit !(t > m) }' && miss "l1d port transition at $corner"
+done
+
 # routing
 drc=$(metric "$logs/5_2_route.json" detailedroute__route__drc_errors)
 [ -f "$reports/6_wiring.rpt" ] || die "no $reports/6_wiring.rpt"
