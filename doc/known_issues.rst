@@ -6,7 +6,15 @@ Each line is a failing test, a weakness of the tests, a check that is not run ye
 Failing tests
 -------------
 
-No test of ``dv/tests/tests.txt`` is marked ``known``. Failing tests are marked so there, run in ``make test`` without failing it, and are listed here with their reason.
+Failing tests are marked ``known`` in their test list, run in ``make test`` without failing it, and are listed here with their reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``throughput`` (``dv/tests/tests.txt``)
+     - target 3 is missed. The test uses 93.89% of the two-load, one-store slots on seed 1 (35,504 cycles, 4,339 bank refusals) and 93.60% to 93.89% over seeds 1 to 8, against 95%. The two loads of a cycle need one L1D bank one time in eight, pipe 1 is then refused, and the reissue of the refused load takes a pipe slot, so every refusal costs exactly one load slot and the interface bounds the share at 15/16 (93.75%). The load timing of the interface sends the address of ``la0`` to pipe 0 and of ``la1`` to pipe 1 in the next cycle, so the unit has no choice of pairs. Reaching 95% needs more L1D banks (16 banks bound the share at 96.9%) or loads paired by bank from three or more candidates, which gives up the four-cycle load-to-use of a held load
 
 Weaknesses of the tests
 -----------------------
@@ -55,7 +63,9 @@ Targets
    * - Target
      - State
    * - 400 MHz at the ASAP7 slow corner, full size, with room for the layout
-     - met in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of +100 ps after the 50 ps setup margin, with no failing endpoint, and the estimate of the layout meets the clock with 9 ps to spare. The aim of about 150 ps on every path, so that edits of other units cannot push a path past the clock, is missed on one group after two restructurings of the store buffer commit: its latest path, from a head image register through the merge compares into a mask register, has +100 ps. Every other group has at least 236 ps. An edit of one unit has been seen to move the store buffer commit by 334 ps, so the full size can miss the clock again after a change elsewhere until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
+     - missed in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of -21 ps after the 50 ps setup margin, with 191 failing endpoints, every one a ``mask_stored`` register of the LQ entries reached from ``dp_sq1_rob``. That input now has a BUFx2 driver and about 100 loads, which synthesis does not buffer before repair. The latest path between registers is the store buffer commit, from a head image register through the merge compares into a mask register, with +30 ps, and the L1D-facing outputs meet their 150 ps launch budget with +23 ps. The synthesis estimate of the layout misses the clock by 36 ps, on ``l1at_req_size[1]`` against the launch budget. The aim of about 150 ps on every path is missed on the store buffer commit after two restructurings, and an edit of one unit has been seen to move that path by 334 ps, so it stays at risk until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
+   * - 150 ps launch budget of the L1D-facing outputs
+     - met by the layout build with +21 ps at WC, and by the full size in ``make synth`` with +23 ps but not in its estimate of the layout (above). The budget is set by the platform's flip-flop with asynchronous reset, which takes about 100 ps from clock to output at WC, and its output inverter. The 30 ps wire allowance to the cache is assumed, because no floorplan places the two blocks, and the 65 ps transition that the cache's constraints give these inputs was taken from the layout build, while the LSQ's constraints do not bound it
 
 L1 data cache
 -------------

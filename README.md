@@ -133,17 +133,17 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 | issue after store data arrives, one waiting load | 2 cycles | 2 cycles (S1 in M+2, writeback in M+5) | `make test`, `latency_data_wake` |
 | issue after store data, eight loads on one store | | 2, 2, 3, 3, 4, 4, 5, 5 cycles | `make test`, `latency_contended` |
 | flush request after a store address resolves past a performed younger load | 3 cycles | 3 cycles | `make test`, `latency_flush_request` |
-| two-load, one-store issue slots, 100,000 non-aliasing ops, all-hit L1D, speculative | 95% | 100.0% | `make test`, `throughput` |
+| two-load, one-store issue slots, 100,000 random non-aliasing ops, all-hit L1D that keeps its bank rule, speculative | 95% | missed: 93.89% (35,504 cycles, 4,339 bank refusals), 93.60% to 93.89% over seeds 1 to 8, bounded at 93.75% by the interface (see the known issues) | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,114.5 in both simulators, 2,229 over 2,000 iterations (a replaced request counts for both loads) | `make test`, `mdp_loop` |
 | line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,164 of 1,164 line points) and 100% of branches (478 of 478), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
-| clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +299 ps and hold slack +59 ps, with extracted wires and a propagated clock | `make pnr` |
-| clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +1,151 ps and hold slack +25 ps | `make pnr` |
-| router violations and unrouted nets, layout build | 0 and 0 | 0 and 0 (of 85,945 signal nets) | `make pnr` |
+| clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +21 ps (an L1D-facing output against its 150 ps launch budget, the other paths +202 ps or more) and hold slack +55 ps, with extracted wires and a propagated clock | `make pnr` |
+| clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +92 ps (the launch budget) and hold slack +22 ps | `make pnr` |
+| router violations and unrouted nets, layout build | 0 and 0 | 0 and 0 (of 91,976 signal nets) | `make pnr` |
 | routed netlist of the layout build against its RTL | equal | proved equal (exit status 0), with the four macros compared at their pins | `make pnr` |
-| cells and area, layout build | | 87,800 cells and 4 macros, 12,397 um2 (1,124 um2 of macros) in a core of 21,590 um2, 8 minutes of layout steps on 3 threads, 11.5 minutes for the whole of `make pnr` | `make pnr` |
-| valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (325 cycles), which passes | `make pnr`, `smoke` |
-| clock, full size, ASAP7 slow corner | 400 MHz | met in static timing before repair with +100 ps after the 50 ps setup margin and no failing endpoint, and by 9 ps in the synthesis estimate of the layout; not measured after layout (see the known issues) | `make synth` |
+| cells and area, layout build | | 93,792 cells and 4 macros, 13,058 um2 (1,124 um2 of macros) in a core of 22,504 um2, 2.3 minutes of layout steps on 3 threads, 3.4 minutes for the whole of `make pnr` | `make pnr` |
+| valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (306 cycles), which passes | `make pnr`, `smoke` |
+| clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing before repair with -21 ps after the 50 ps setup margin and 191 failing endpoints, all from the input `dp_sq1_rob`, which synthesis leaves unbuffered, with +30 ps between registers, and by 36 ps in the synthesis estimate of the layout; not measured after layout (see the known issues) | `make synth` |
 | load response of the cache | two cycles after the request | two cycles after each of 5,538 accepted requests | `make test`, `lat_load_response` |
 | load hits of the cache on different banks | two a cycle | two in each of 200 cycles | `make test`, `bw_load_hits` |
 | store lanes of the cache, lines held exclusively | one doubleword a cycle | 256 doublewords in 255 cycles | `make test`, `review_l5_store_bandwidth` |
@@ -155,7 +155,7 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 
 ## Release
 
-This is release 1.0. It passes lint, test, elab, coverage, formal and mutants, the six targets of CI, and every step of `make pnr`: layout with every net routed, no router violation and no negative setup or hold slack at the WC and BC corners, the routed netlist proved equal to its RTL, and `smoke` on the synthesized netlist. No known issue is a data corruption or a hang. The figures of the release are those of the measured results above, each with the make target that measured it.
+This is release 1.0. It passes lint, test, elab, coverage, formal and mutants, the six targets of CI, and every step of `make pnr`: layout with every net routed, no router violation and no negative setup or hold slack at the WC and BC corners, the routed netlist proved equal to its RTL, and `smoke` on the synthesized netlist. No known issue is a data corruption or a hang. The figures of the release are those of the measured results above, each with the make target that measured it. Two targets are missed: target 3, whose share of issue slots the interface's L1D bank rule bounds below 95%, and 400 MHz at full size in synthesis before repair (see the known issues). The L1D-facing outputs are timed against a launch budget of 150 ps from their register clock pins, and the cache's constraints time these nets from 180 ps, that budget and 30 ps of wire.
 
 The release is of the LSQ. The L1 data cache is not part of it and has open items in the known issues.
 
