@@ -205,7 +205,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``latency_flush_request``
      - a load runs ahead of an older store of its address and completes, then the store address comes in cycle N. Four rounds with different sizes, the last with two such loads, of which the older must be named first. The store-load request must come by N+3, and ``flush request: N cycles after the store address`` is printed for each round. FLUSH_STORE_LOAD must then read 4 and FLUSH_ORDER 0
    * - ``throughput``
-     - 100,000 naturally aligned, non-aliasing ops, two loads and one store in each group of three, all L1D accesses hitting, in speculative mode. Prints the share of two-load, one-store address slots used between the first and the last address transfer, and checks at least 95%
+     - 100,000 naturally aligned, non-aliasing ops, two loads and one store in each group of three, all L1D accesses hitting, in speculative mode. The L1D model keeps its bank rule, so pipe 1 is refused when both pipes need one bank. Prints the share of two-load, one-store address slots used between the first and the last address transfer, the bank refusals and the cycles, and checks at least 95%. It fails that check and is marked ``known`` (see :doc:`known_issues`)
    * - ``review_commit_snapshot``
      - a store commits in the cycle a load is allocated, the SQ tail comes round to that store's entry, and a younger store of the same address lands in it, with its data (round 1) and without it (round 2). The load must return the committed value and must not wait for the younger store
    * - ``review_wake_data_s1`` to ``_s3``
