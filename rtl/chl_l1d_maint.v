@@ -251,7 +251,7 @@ module chl_l1d_maint (
   reg [HOLD_W-1:0] mt_hold_count;
   reg [LINE_W-1:0] mt_hold_line;
   reg mt_getm_after;
-  reg [SET_W-1:0] mt_getm_set_after;
+  reg [LINE_W-1:0] mt_getm_line_after;
 
   // M0
   reg mt_valid_m0;
@@ -324,6 +324,7 @@ module chl_l1d_maint (
   wire [SET_W-1:0] mt_set_m0 = mt_line_m0[SET_W-1:0];
   wire [SET_W-1:0] mt_set_m1 = mt_line_m1[SET_W-1:0];
   wire mt_atomic_m0 = mt_valid_m0 & (mt_kind_m0 == OPK_ATOMIC);
+  wire mt_getm_gnt_m0 = mt_valid_m0 & (mt_kind_m0 == OPK_GRANT) & (mt_getm_m0 == ACQ_GETM);
 
   wire gnt_set_busy = (mt_valid_m0 & (mt_set_m0 == gnt_set)) |
       (mt_valid_m1 & (mt_set_m1 == gnt_set));
@@ -335,17 +336,22 @@ module chl_l1d_maint (
 
   // A GetM grant keeps MA empty in its M2 and closed to its set in the cycle after. The store
   // lane that waited on it then finds M0 free for its lookup and is ready before another op of
-  // the set can take the line.
+  // the set can take the line. The atomic step of the granted line itself may enter in the cycle
+  // after, so that the step that waited on the grant is in before the hold ends.
   wire getm_fill_m2 = mt_fill_valid_m2 & (mt_getm_m2 == ACQ_GETM);
+  wire [SET_W-1:0] mt_getm_set_after = mt_getm_line_after[SET_W-1:0];
   wire gnt_set_after = mt_getm_after & (mt_getm_set_after == gnt_set);
   wire snp_set_after = mt_getm_after & (mt_getm_set_after == snp_set);
-  wire at_set_after = mt_getm_after & (mt_getm_set_after == at_set);
+  wire at_set_after = mt_getm_after & (mt_getm_set_after == at_set) &
+      (mt_getm_line_after != at_step_line);
 
   wire gnt_ok = gnt_valid & ~gnt_set_busy & ~gnt_set_after & ~mt_atomic_m0 & ~mt_gnt_busy &
       (mt_wb_credit != {WB_CNT_W{1'b0}});
   wire snp_ok = snp_valid & ~snp_set_busy & ~snp_set_after & ~snp_lr_held & ~snp_gnt_held &
       (mt_srsp_credit != {SRSP_CNT_W{1'b0}});
-  wire at_ok = at_step_valid & ~at_set_busy & ~at_set_after;
+  // no atomic step beside a GetM grant in M0, so that its bank write misses the store lane's
+  // ready cycle
+  wire at_ok = at_step_valid & ~at_set_busy & ~at_set_after & ~mt_getm_gnt_m0;
   wire ma_run = mt_run & ~getm_fill_m2;
 
   // MA: one operation a cycle, mt_turn first and then in source order
@@ -599,14 +605,14 @@ module chl_l1d_maint (
     end
   end
 
-  // set of a GetM grant in the cycle after its M2
+  // line of a GetM grant in the cycle after its M2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mt_getm_after <= 1'b0;
-      mt_getm_set_after <= {SET_W{1'b0}};
+      mt_getm_line_after <= {LINE_W{1'b0}};
     end else begin
       mt_getm_after <= getm_fill_m2;
-      if (getm_fill_m2) mt_getm_set_after <= mt_line_m2[SET_W-1:0];
+      if (getm_fill_m2) mt_getm_line_after <= mt_line_m2;
     end
   end
 
