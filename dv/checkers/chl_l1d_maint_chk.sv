@@ -306,13 +306,17 @@ module chl_l1d_maint_chk (
     end
   end
 
-  // GetM grants in M2 and their sets in the cycle after
+  // GetM grants in M0 and M2, and their lines in the cycle after M2
+  logic getm_in_m0;
   logic getm_in_m2;
   logic getm_after;
   logic [SET_W-1:0] getm_set_after;
+  logic [LINE_W-1:0] getm_line_after;
+  logic getm_line_step;
   logic [SET_W-1:0] getm_set;
   logic getm_set_offered;
 
+  always_comb getm_in_m0 = op_grant[0] && op_getm[0];
   always_comb getm_in_m2 = op_grant[2] && op_getm[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -320,7 +324,12 @@ module chl_l1d_maint_chk (
     else getm_after <= getm_in_m2;
   end
 
-  always_ff @(posedge clk) getm_set_after <= op_set[2];
+  always_ff @(posedge clk) begin
+    getm_set_after  <= op_set[2];
+    getm_line_after <= op_line[2];
+  end
+
+  always_comb getm_line_step = getm_after && at_step_valid && at_step_line == getm_line_after;
 
   always_comb begin
     getm_set = getm_in_m2 ? op_set[2] : getm_set_after;
@@ -549,8 +558,19 @@ module chl_l1d_maint_chk (
 
   a_getm_set_after :
   assert property (@(posedge clk) disable iff (!rst_n)
-      getm_after && mt_ma_valid |-> mt_ma_set != getm_set_after)
+      getm_after && mt_ma_valid && mt_ma_set == getm_set_after |->
+      mt_at_accept && at_step_line == getm_line_after)
   else $error("chl_l1d_maint: set %0d accepted just after its GetM M2", $sampled(mt_ma_set));
+
+  a_getm_atomic_m0 :
+  assert property (@(posedge clk) disable iff (!rst_n) getm_in_m0 |-> !mt_at_accept)
+  else $error("chl_l1d_maint: atomic step accepted beside a GetM grant in M0");
+
+  // The bound needs the atomic unit's single request, so it holds in the cache and not for free
+  // inputs. No other atomic step can then take the turn between the grant and this step.
+  a_getm_atomic_step :
+  assert property (@(posedge clk) disable iff (!rst_n) getm_line_step |-> ##[0:1] mt_at_accept)
+  else $error("chl_l1d_maint: atomic step of the granted line not accepted by M2+2");
 
   // stages
   a_atomic_m1 :
@@ -748,6 +768,12 @@ module chl_l1d_maint_chk (
 
   c_getm_set_blocked :
   cover property (@(posedge clk) disable iff (!rst_n) getm_set_offered);
+
+  c_getm_atomic_m0 :
+  cover property (@(posedge clk) disable iff (!rst_n) getm_in_m0 && at_step_valid);
+
+  c_getm_line_step :
+  cover property (@(posedge clk) disable iff (!rst_n) getm_line_step && mt_at_accept);
 
   c_response_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) mt_srsp_credit == '0);
