@@ -142,11 +142,22 @@ module chl_l1d_store (
     l1st1_addr[DW_W-1:DW_IN_LINE_W], l1st0_addr[DW_W-1:DW_IN_LINE_W]
   };
   wire [LANES*BANK_W-1:0] lane_bank = {l1st1_addr[BANK_W-1:0], l1st0_addr[BANK_W-1:0]};
-  wire [LANES-1:0] lane_take = lane_valid & st_ready;
+
+  // A ready registered on an error verdict is withdrawn in the cycle after a new miss took the
+  // verdict's record, so that no payload is dropped after the take. The busy banks stay on the
+  // registered readies to keep the load readies short.
+  wire [LANES-1:0] record_fallen;
+  wire [LANES-1:0] lane_ready;
+  wire [LANES-1:0] lane_take = lane_valid & lane_ready;
   wire [LANES-1:0] lane_drop = lane_take & st_res_error;
 
-  assign l1st0_ready = st_ready[0];
-  assign l1st1_ready = st_ready[1];
+  assign record_fallen[0] = st_res_error[0] & ~record_at(ms_error, st_wait_id[0+:MSHR_TAG_W]);
+  assign record_fallen[1] = st_res_error[1] & ~record_at(
+      ms_error, st_wait_id[MSHR_TAG_W+:MSHR_TAG_W]
+  );
+  assign lane_ready = st_ready & ~{|record_fallen, record_fallen[0]};
+  assign l1st0_ready = lane_ready[0];
+  assign l1st1_ready = lane_ready[1];
 
   // transfers
   assign st_busy_valid = st_ready;
@@ -196,8 +207,7 @@ module chl_l1d_store (
   // A tag write of the set ends the result and every wait, including a write in the lookup
   // cycle, because the lookup saw the tags before it. An error verdict also ends when its MSHR
   // is no longer an error record, and the payload is looked up again. The record is read from the
-  // MSHR state register, because the allocation of the cycle settles too late for the readies, so
-  // a payload transferred in the cycle after the miss that took the record may still be dropped.
+  // MSHR state register, because the allocation of the cycle settles too late for the readies.
   wire [LANES-1:0] cur_valid;
   wire [LANES*STATE_W-1:0] cur_state;
   wire [LANES*WAY_W-1:0] cur_way;
