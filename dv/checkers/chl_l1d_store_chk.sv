@@ -119,8 +119,9 @@ module chl_l1d_store_chk (
   localparam LANES = 2;
 
   // error records that the answers name, until their MSHR is no longer an error record
-  // A new miss that takes a record in cycle N clears the MSHR's error state at the end of N, so a
-  // drop is allowed up to N+1.
+  // A new miss that takes a record in cycle N clears the MSHR's error flag at the end of N. A record
+  // answers while the flag is high, so a drop is allowed up to N and a ready on the record's
+  // verdict is withdrawn in N+1.
   logic [L1D_MSHRS-1:0] record_live;
   logic [LINE_W-1:0] record_line[L1D_MSHRS];
 
@@ -159,6 +160,9 @@ module chl_l1d_store_chk (
   logic lane0_free;
   logic [LANES-1:0] verdict_record;
   logic [LANES-1:0] verdict_record_ends;
+  logic [LANES-1:0] verdict_stands;
+  logic [LANES-1:0] verdict_fallen;
+  logic [LANES-1:0] withdrawn;
   logic drop_record;
 
   always_comb begin
@@ -183,16 +187,23 @@ module chl_l1d_store_chk (
     // standing records of the result lines and of the dropped line
     verdict_record = '0;
     verdict_record_ends = '0;
+    verdict_stands = '0;
     drop_record = 1'b0;
     for (int entry = 0; entry < L1D_MSHRS; entry++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (record_live[entry] && record_line[entry] == res_line[lane]) begin
           verdict_record[lane] = 1'b1;
-          if (!ms_error[entry]) verdict_record_ends[lane] = 1'b1;
+          if (ms_error[entry]) verdict_stands[lane] = 1'b1;
+          else verdict_record_ends[lane] = 1'b1;
         end
       end
-      if (record_live[entry] && record_line[entry] == st_err_line) drop_record = 1'b1;
+      if (record_live[entry] && ms_error[entry] && record_line[entry] == st_err_line)
+        drop_record = 1'b1;
     end
+
+    // readies withdrawn on a verdict whose record has fallen, lane 1 also with lane 0
+    verdict_fallen = st_res_error & ~verdict_stands;
+    withdrawn = {verdict_fallen != '0, verdict_fallen[0]};
 
     // a held lane 0 result that nothing blocks in the next cycle
     lane0_free = l1st0_valid && !lane_take[0] && st_res_valid[0] &&
@@ -281,20 +292,26 @@ module chl_l1d_store_chk (
   else $error("chl_l1d_store: l1st1_ready high while l1st0_ready is low");
 
   a_ready_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_ready == $past(st_ready_next))
-  else $error("chl_l1d_store: a lane ready is not the decision registered at the last edge");
+  assert property (@(posedge clk) disable iff (!rst_n) lane_ready == (ready_rise & ~withdrawn))
+  else $error("chl_l1d_store: a lane ready is not the registered decision less the withdrawals");
 
   a_ready_steady :
-  assert property (@(negedge clk) disable iff (!rst_n) lane_ready == ready_rise)
+  assert property (@(negedge clk) disable iff (!rst_n) lane_ready == (ready_rise & ~withdrawn))
   else $error("chl_l1d_store: a lane ready changed between clock edges");
 
   a_lane0_ready_free :
-  assert property (@(posedge clk) disable iff (!rst_n) lane0_free |=> l1st0_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) lane0_free |=> l1st0_ready || withdrawn[0])
   else $error("chl_l1d_store: lane 0 not ready although its result is writable and unblocked");
 
+  // The busy banks stay on the registered readies, so a load of the bank is also refused in a
+  // cycle whose ready is withdrawn.
   a_busy_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) st_busy_valid == lane_ready)
-  else $error("chl_l1d_store: st_busy_valid differs from the lane readies");
+  assert property (@(posedge clk) disable iff (!rst_n) st_busy_valid == ready_rise)
+  else $error("chl_l1d_store: st_busy_valid differs from the registered lane readies");
+
+  a_busy_covers_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_ready & ~st_busy_valid) == '0)
+  else $error("chl_l1d_store: a lane is ready without its busy bank");
 
   a_busy_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -365,6 +382,10 @@ module chl_l1d_store_chk (
       a_verdict_on_record :
       assert property (@(posedge clk) disable iff (!rst_n) st_res_error[lane] |-> verdict_record[lane])
       else $error("chl_l1d_store: lane %0d keeps an error verdict without a standing record", lane);
+
+      a_no_take_withdrawn :
+      assert property (@(posedge clk) disable iff (!rst_n) lane_take[lane] |-> !withdrawn[lane])
+      else $error("chl_l1d_store: lane %0d transferred on a withdrawn ready", lane);
 
       a_transfer_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -446,8 +467,11 @@ module chl_l1d_store_chk (
                   (ma_last && ma_set_last == res_set[0]));
 
   c_verdict_record_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fallen != '0);
+
+  c_ready_withdrawn :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  st_res_error != '0 && (record_live & ~ms_error) != '0);
+                  lane_valid[0] && st_busy_valid[0] && withdrawn[0]);
 
   c_write_in_ma :
   cover property (@(posedge clk) disable iff (!rst_n)
