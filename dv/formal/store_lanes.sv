@@ -445,12 +445,13 @@ module store_lanes (
   always @(*) begin
     drop_on_record = 1'b0;
     for (int record = 0; record < L1D_MSHRS; record = record + 1) begin
-      if (record_live[record] && record_line[record*LINE_W+:LINE_W] == st_err_line)
+      if (record_live[record] && ms_error[record] &&
+          record_line[record*LINE_W+:LINE_W] == st_err_line)
         drop_on_record = 1'b1;
     end
   end
 
-  // a drop needs a record of its line that was an error record in the last cycle
+  // a drop needs a record of its line that is still an error record, so none follows the take
   always @(*) begin
     if (!init && st_err_valid) assert (drop_on_record);
   end
@@ -534,6 +535,8 @@ module store_lanes (
       cover (st_err_valid && st_write_valid[0]);
       cover (dut.st_res_error[0] && !ms_error[wait_id0]);
       cover (lane_take == 2'b01 && dut.st_res_error[1] && !ms_error[wait_id1]);
+      cover (l1st0_valid && dut.st_ready[0] && dut.st_res_error[0] && !ms_error[wait_id0]);
+      cover (st_write_valid[0] && dut.st_ready[1] && !l1st1_ready);
       cover (st_write_valid[0] && at_write_valid);
       cover (waited == BOUND);
     end
