@@ -51,6 +51,9 @@ module tb_cache_atomic
   int resv_from;
   bit sc_must_succeed_seen;
 
+  // requests shown beside lane payloads, which the LSQ never does because an atomic finds the store buffer empty
+  bit beside_lanes = 0;
+
   function automatic void push(bit [1:0] kind, bit [3:0] fn, bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] data);
     at_q.push_back('{kind, kind == ATOM_AMO ? fn : 4'd0, addr, size, kind == ATOM_LR ? 64'd0 : data, cyc});
     stores_blocked = 1;
@@ -204,7 +207,7 @@ module tb_cache_atomic
   task automatic at_fall();
     rng_stream = RNG_ATOMIC;
     if (!live) shown = 0;
-    else if (!shown && !busy && at_q.size() > 0 && cyc >= last_rsp + 2 && lanes_empty) shown = 1;
+    else if (!shown && !busy && at_q.size() > 0 && cyc >= last_rsp + 2 && (lanes_empty || beside_lanes)) shown = 1;
     l1at_req_valid = shown;
     if (shown) begin
       l1at_req_kind = at_q[0].kind;
