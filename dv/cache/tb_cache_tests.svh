@@ -280,6 +280,8 @@
       "repair_err_record_boundary": test_repair_err_record_boundary();
       "repair_getm_snoop_hold": test_repair_getm_hold(0);
       "repair_getm_grant_hold": test_repair_getm_hold(1);
+      "repair_getm_atomic_bank": test_repair_getm_atomic_bank();
+      "repair_getm_atomic_starve": test_repair_getm_atomic_starve();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     stats();

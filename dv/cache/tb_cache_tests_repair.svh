@@ -405,3 +405,245 @@
     repair_logging = 0;
     sweep();
   endtask
+
+  // every held line of a set taken by a ToI, so no grant of the set has a victim to write back
+  task automatic repair_empty_set(int set);
+    longint lines[$];
+    foreach (gmem[line]) if (set_of(line) == set && held(line)) lines.push_back(line);
+    foreach (lines[i]) void'(u_home.probe_now(lines[i], SNP_TOI));
+    wait_idle();
+    foreach (lines[i]) if (held(lines[i])) fail($sformatf("line %h is still held after its ToI", lines[i]));
+  endtask
+
+  task automatic repair_until(int at);
+    while (cyc < at) tick();
+  endtask
+
+  // the bytes that an AMO wrote, compared with a line read back
+  function automatic string repair_amo_bytes(line_t got, bit [PA_W-1:0] addr, bit [1:0] size, bit [63:0] want);
+    for (int k = 0; k < nbytes(size); k++) begin
+      int b = int'(addr[5:0]) + k;
+      if (got[8*b+:8] != want[8*k+:8])
+        return $sformatf("byte %0d is %h, the AMO wrote %h", b, got[8*b+:8], want[8*k+:8]);
+    end
+    return "";
+  endfunction
+
+  // the first answered snoop of a line from a cycle on, as logged with its data
+  function automatic int repair_first_snoop(longint line, int since, output int snoop_ma);
+    int s = model_snoop_of(line, since);
+    int r = srsp_of(line, since);
+    snoop_ma = s < 0 ? -1 : u_home.snp_log[s].cyc;
+    return r < 0 ? -1 : repair_srsp_at(u_home.srsp_log[r].cyc);
+  endfunction
+
+  // A store to line X waits for its GetM. An AMO to line Z, held in another set, on the bank of the store's
+  // doubleword is transferred in the cycle of the grant's MA, so its step enters in MA+1 and writes that bank in
+  // M2+2. A ToI of X is offered from M2+1 and the GetS grant of line Y of X's set from M2+2. The first snoop of X
+  // after the grant must find the store written.
+  task automatic test_repair_getm_atomic_bank();
+    int bound = 60;
+    int rounds = 4;
+    int failed = 0;
+    string first_bad = "";
+    quiet();
+    u_store.logging = 1;
+    u_atomic.beside_lanes = 1;
+    repair_logging = 1;
+    for (int round = 0; round < rounds; round++) begin
+      int set = urand(0, L1D_SETS - 1);
+      longint x = fresh(set);
+      longint y = fresh(set);
+      longint z = repair_fresh_apart(x);
+      int index = urand(0, 7);
+      bit [63:0] value = urand64();
+      bit [7:0] mask = round % 2 == 0 ? 8'hff : 8'(rand32()) | 8'h81;
+      bit [3:0] fn = 4'(urand(0, 8));
+      int first_result;
+      int ma;
+      int m2;
+      int seq_x;
+      int grant_y = -1;
+      int done_at = -1;
+      int snoop_ma;
+      int k;
+      int t;
+      string bad = "";
+
+      repair_empty_set(set);
+      bring(z, round % 2 == 0 ? STATE_E : STATE_M);
+
+      // the grants of Y and X wait in the home
+      u_home.gnt_hold_line[y] = 1;
+      load(y, 8 * urand(0, 7), SIZE_DOUBLE, 1);
+      wait_grant_ready(y);
+      u_home.gnt_hold_line[x] = 1;
+      u_store.xfer_log.delete();
+      store(x, index, value, mask);
+      wait_grant_ready(x);
+      tick(4);
+
+      // the grant of X and the AMO request in one cycle
+      first_result = u_atomic.results.size();
+      ma = cyc;
+      m2 = ma + 3;
+      u_home.gnt_hold_line.delete(x);
+      u_atomic.push(ATOM_AMO, fn, addr_at(z, 8 * index), SIZE_DOUBLE, urand64());
+      tick();
+      if (grant_of(x, ma) != ma)
+        fail($sformatf("case not reached: the grant of X offered in cycle %0d was not taken then", ma));
+      if (!u_atomic.busy || u_atomic.t_req != ma)
+        fail($sformatf("case not reached: the AMO offered in cycle %0d was not transferred then", ma));
+
+      // the ToI of X from M2+1, the grant of Y from M2+2
+      repair_until(m2 + 1);
+      seq_x = u_home.probe_now(x, SNP_TOI);
+      tick();
+      u_home.gnt_hold_line.delete(y);
+      while (!u_home.done(seq_x) || !u_store.idle() || !u_atomic.idle()) begin
+        tick();
+        if (done_at < 0 && u_store.idle()) done_at = cyc;
+        if (cyc - ma > bound + 200) break;
+      end
+      if (done_at < 0 && u_store.idle()) done_at = cyc;
+      wait_idle();
+      grant_y = grant_of(y, ma);
+
+      // the first snoop of X after the grant, the transfer of the store and its completion
+      k = repair_first_snoop(x, ma, snoop_ma);
+      t = repair_xfer_of(dw_at(x, index));
+      if (k < 0) fail($sformatf("no answered snoop of line %h after its grant", x));
+      if (u_atomic.results.size() <= first_result || u_atomic.results[first_result].err)
+        fail($sformatf("the AMO to line %h did not complete without an error", z));
+      if (!repair_srsp[k].held || !repair_srsp[k].dirty)
+        bad = {bad, $sformatf("; first snoop of X after the grant (MA %0d, snoop MA %0d) answered held %0d dirty %0d",
+                              ma, snoop_ma, repair_srsp[k].held, repair_srsp[k].dirty),
+               ", the store was not written before the snoop took the line"};
+      else if (repair_bytes(repair_srsp[k].data[64*index+:64], value, mask) != "")
+        bad = {bad, "; first snoop of X after the grant: ",
+               repair_bytes(repair_srsp[k].data[64*index+:64], value, mask)};
+      if (t < 0 || u_store.xfer_log[t].cyc >= snoop_ma)
+        bad = {bad, $sformatf("; store not transferred before the snoop MA %0d", snoop_ma)};
+      if (done_at < 0 || done_at - ma > bound)
+        bad = {bad, $sformatf("; store not complete within %0d cycles of the grant", bound)};
+      $display("round %0d: GetM grant of X in %0d, AMO of Z %0d to %0d, grant of Y in M2%s, ToI of X in M2%s, store %s",
+               round, ma, u_atomic.results[first_result].t_req, u_atomic.results[first_result].t_rsp,
+               grant_y < 0 ? " never" : offset(grant_y - m2), offset(snoop_ma - m2),
+               t < 0 ? "never transferred" : $sformatf("transferred in M2%s", offset(u_store.xfer_log[t].cyc - m2)));
+      if (bad != "") begin
+        $display("round %0d failed%s", round, bad);
+        if (failed == 0) first_bad = $sformatf("round %0d, line %h%s", round, x, bad);
+        failed++;
+      end
+    end
+    if (failed > 0)
+      fail($sformatf("store against an atomic write in its bank after its GetM grant, %0d of %0d %s, first %s", failed,
+                     rounds, "rounds failed", first_bad));
+    u_atomic.beside_lanes = 0;
+    repair_logging = 0;
+    sweep();
+  endtask
+
+  // An AMO to line X waits for its GetM. From M2+1 the home offers a ToI of line A of X's set followed by a ToI of
+  // X, and from M2+3 the GetS grant of line G of another set. The AMO must be performed before any snoop takes X.
+  task automatic test_repair_getm_atomic_starve();
+    int bound = 40;
+    int rounds = 4;
+    int failed = 0;
+    string first_bad = "";
+    quiet();
+    repair_logging = 1;
+    for (int round = 0; round < rounds; round++) begin
+      int set = urand(0, L1D_SETS - 1);
+      longint x = fresh(set);
+      longint a = fresh(set);
+      longint g = repair_fresh_apart(x);
+      bit [1:0] size = round % 2 == 0 ? SIZE_DOUBLE : SIZE_WORD;
+      bit [PA_W-1:0] addr = addr_at(x, 8 * urand(0, 7) + (size == SIZE_WORD ? 4 * urand(0, 1) : 0));
+      bit [3:0] fn = 4'(urand(0, 8));
+      bit [63:0] operand = urand64();
+      int first_result;
+      int acquired;
+      int ma;
+      int m2;
+      int seq_x;
+      int seq_a;
+      int snoop_ma;
+      int grant_g;
+      int snoop_a;
+      int k;
+      bit [63:0] old;
+      bit [63:0] want;
+      string bad = "";
+
+      repair_empty_set(set);
+      bring(a, STATE_E);
+
+      // the grants of G and X wait in the home
+      u_home.gnt_hold_line[g] = 1;
+      load(g, 8 * urand(0, 7), SIZE_DOUBLE, 1);
+      wait_grant_ready(g);
+      u_home.gnt_hold_line[x] = 1;
+      acquired = acquires(x);
+      first_result = u_atomic.results.size();
+      u_atomic.push(ATOM_AMO, fn, addr, size, operand);
+      wait_grant_ready(x);
+      tick(4);
+
+      ma = cyc;
+      m2 = ma + 3;
+      u_home.gnt_hold_line.delete(x);
+      tick();
+      if (grant_of(x, ma) != ma)
+        fail($sformatf("case not reached: the grant of X offered in cycle %0d was not taken then", ma));
+
+      // the ToI of A, then of X, from M2+1, the grant of G from M2+3
+      repair_until(m2 + 1);
+      seq_x = u_home.probe_now(x, SNP_TOI);
+      seq_a = u_home.probe_now(a, SNP_TOI);
+      repair_until(m2 + 3);
+      u_home.gnt_hold_line.delete(g);
+      while (!u_home.done(seq_x) || !u_home.done(seq_a) || !u_atomic.idle()) begin
+        tick();
+        if (cyc - ma > bound + 200)
+          fail($sformatf("the AMO or the snoops not done %0d cycles after the grant", cyc - ma));
+      end
+      wait_idle();
+      grant_g = grant_of(g, ma);
+
+      // the AMO's response, the first snoop of X after the grant and the GetMs of X
+      if (u_atomic.results.size() <= first_result) fail($sformatf("no response to the AMO to line %h", x));
+      if (u_atomic.results[first_result].err) fail($sformatf("the AMO to line %h answered with an error", x));
+      old = u_atomic.results[first_result].data & (size == SIZE_WORD ? 64'hffff_ffff : '1);
+      want = amo_result(fn, old, operand, size);
+      k = repair_first_snoop(x, ma, snoop_ma);
+      if (k < 0) fail($sformatf("no answered snoop of line %h after its grant", x));
+      if (!repair_srsp[k].held || !repair_srsp[k].dirty)
+        bad = {bad, $sformatf("; first snoop of X after the grant (MA %0d, snoop MA %0d) answered held %0d dirty %0d",
+                              ma, snoop_ma, repair_srsp[k].held, repair_srsp[k].dirty),
+               ", the AMO was not performed before the snoop took the line"};
+      else if (repair_amo_bytes(repair_srsp[k].data, addr, size, want) != "")
+        bad = {bad, "; first snoop of X after the grant: ", repair_amo_bytes(repair_srsp[k].data, addr, size, want)};
+      if (u_atomic.results[first_result].t_rsp - ma > bound)
+        bad = {bad, $sformatf("; AMO answered %0d cycles after the grant, more than %0d",
+                              u_atomic.results[first_result].t_rsp - ma, bound)};
+      if (acquires(x) - acquired != 1)
+        bad = {bad, $sformatf("; %0d acquires of X for the AMO", acquires(x) - acquired)};
+      snoop_a = model_snoop_of(a, ma);
+      $display("round %0d: GetM grant of X in %0d, ToI of A in M2%s, grant of G in M2%s, ToI of X in M2%s, %s%0d %s",
+               round, ma, snoop_a < 0 ? " never" : offset(u_home.snp_log[snoop_a].cyc - m2),
+               grant_g < 0 ? " never" : offset(grant_g - m2), offset(snoop_ma - m2),
+               $sformatf("AMO answered in M2%s, ", offset(u_atomic.results[first_result].t_rsp - m2)),
+               acquires(x) - acquired, "acquires");
+      if (bad != "") begin
+        $display("round %0d failed%s", round, bad);
+        if (failed == 0) first_bad = $sformatf("round %0d, line %h%s", round, x, bad);
+        failed++;
+      end
+    end
+    if (failed > 0)
+      fail($sformatf("AMO against snoops and a grant after its GetM grant, %0d of %0d rounds failed, first %s", failed,
+                     rounds, first_bad));
+    repair_logging = 0;
+    sweep();
+  endtask
