@@ -144,8 +144,10 @@ module chl_l1d_store (
   wire [LANES*BANK_W-1:0] lane_bank = {l1st1_addr[BANK_W-1:0], l1st0_addr[BANK_W-1:0]};
 
   // A ready registered on an error verdict is withdrawn in the cycle after a new miss took the
-  // verdict's record, so that no payload is dropped after the take. The busy banks stay on the
-  // registered readies to keep the load readies short.
+  // verdict's record, so that no payload is dropped after the take. Only a verdict's own ready is
+  // withdrawn, because lane 1 is never ready beside a verdict of lane 0, so the busy banks and the
+  // write strobes stay on the registered readies and keep the mshr flags off the array and load
+  // ready paths.
   wire [LANES-1:0] record_fallen;
   wire [LANES-1:0] lane_ready;
   wire [LANES-1:0] lane_take = lane_valid & lane_ready;
@@ -155,13 +157,13 @@ module chl_l1d_store (
   assign record_fallen[1] = st_res_error[1] & ~record_at(
       ms_error, st_wait_id[MSHR_TAG_W+:MSHR_TAG_W]
   );
-  assign lane_ready = st_ready & ~{|record_fallen, record_fallen[0]};
+  assign lane_ready = st_ready & ~record_fallen;
   assign l1st0_ready = lane_ready[0];
   assign l1st1_ready = lane_ready[1];
 
   // transfers
   assign st_busy_valid = st_ready;
-  assign st_write_valid = lane_take & ~st_res_error;
+  assign st_write_valid = lane_valid & st_ready & ~st_res_error;
   assign st_write_set = {st_res_line[LINE_W+:SET_W], st_res_line[0+:SET_W]};
   assign st_write_way = st_res_way;
   assign st_write_bank = st_res_bank;
@@ -288,9 +290,10 @@ module chl_l1d_store (
   wire nxt_banks_differ = nxt_bank[0+:BANK_W] != nxt_bank[BANK_W+:BANK_W];
   wire [LANES-1:0] st_ready_next;
 
-  // lane 1 takes no drop beside one of lane 0, because the error log takes one line a cycle
+  // lane 1 waits beside an error verdict of lane 0, which also keeps the error log at one line a
+  // cycle
   assign st_ready_next[0] = st_run & ~mt_grant_m1 & nxt_usable[0];
-  assign st_ready_next[1] = st_ready_next[0] & nxt_usable[1] & nxt_banks_differ & ~(&nxt_error);
+  assign st_ready_next[1] = st_ready_next[0] & nxt_usable[1] & nxt_banks_differ & ~nxt_error[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
