@@ -274,6 +274,7 @@ module chl_l1d (
   wire [LINE_W-1:0] st_err_line;
   wire [2-1:0] st_ev_writes;
   wire at_step_valid;
+  wire at_step_granted;
   wire mt_at_accept;
   wire [LINE_W-1:0] at_step_line;
   wire at_step_read;
@@ -587,6 +588,7 @@ module chl_l1d (
       .l1fill_valid(l1fill_valid),
       .l1fill_tag(l1fill_tag),
       .at_step_valid(at_step_valid),
+      .at_step_granted(at_step_granted),
       .mt_at_accept(mt_at_accept),
       .at_step_line(at_step_line),
       .at_step_read(at_step_read),
@@ -660,6 +662,7 @@ module chl_l1d (
       .l1at_rsp_err(l1at_rsp_err),
       .l1at_rsp_sc_fail(l1at_rsp_sc_fail),
       .at_step_valid(at_step_valid),
+      .at_step_granted(at_step_granted),
       .mt_at_accept(mt_at_accept),
       .at_step_line(at_step_line),
       .at_step_read(at_step_read),

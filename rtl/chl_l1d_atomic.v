@@ -13,6 +13,7 @@ module chl_l1d_atomic (
     l1at_rsp_err,
     l1at_rsp_sc_fail,
     at_step_valid,
+    at_step_granted,
     mt_at_accept,
     at_step_line,
     at_step_read,
@@ -64,6 +65,7 @@ module chl_l1d_atomic (
   output l1at_rsp_err;
   output l1at_rsp_sc_fail;
   output at_step_valid;
+  output at_step_granted;
   input mt_at_accept;
   output [LINE_W-1:0] at_step_line;
   output at_step_read;
@@ -206,6 +208,8 @@ module chl_l1d_atomic (
   wire fill_seen = at_wait & mt_fill_valid_m2 & (mt_fill_id_m2 == at_wait_id);
   wire fill_error = fill_seen & mt_fill_err_m2;
   wire fill_ready = fill_seen & ~mt_fill_err_m2;
+
+  assign at_step_granted = fill_ready;
 
   wire rsp_set = at_step_a3 | sc_fail_m1 | own_error | fill_error;
 

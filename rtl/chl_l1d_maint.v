@@ -34,6 +34,7 @@ module chl_l1d_maint (
     l1fill_valid,
     l1fill_tag,
     at_step_valid,
+    at_step_granted,
     mt_at_accept,
     at_step_line,
     at_step_read,
@@ -128,6 +129,7 @@ module chl_l1d_maint (
   output l1fill_valid;
   output [MSHR_TAG_W-1:0] l1fill_tag;
   input at_step_valid;
+  input at_step_granted;
   output mt_at_accept;
   input [LINE_W-1:0] at_step_line;
   input at_step_read;
@@ -251,7 +253,8 @@ module chl_l1d_maint (
   reg [HOLD_W-1:0] mt_hold_count;
   reg [LINE_W-1:0] mt_hold_line;
   reg mt_getm_after;
-  reg [LINE_W-1:0] mt_getm_line_after;
+  reg [SET_W-1:0] mt_getm_set_after;
+  reg mt_getm_step_after;
 
   // M0
   reg mt_valid_m0;
@@ -336,14 +339,12 @@ module chl_l1d_maint (
 
   // A GetM grant keeps MA empty in its M2 and closed to its set in the cycle after. The store
   // lane that waited on it then finds M0 free for its lookup and is ready before another op of
-  // the set can take the line. The atomic step of the granted line itself may enter in the cycle
-  // after, so that the step that waited on the grant is in before the hold ends.
+  // the set can take the line. The atomic step that waited on the grant may still enter in the
+  // cycle after, so that it is in before the hold ends.
   wire getm_fill_m2 = mt_fill_valid_m2 & (mt_getm_m2 == ACQ_GETM);
-  wire [SET_W-1:0] mt_getm_set_after = mt_getm_line_after[SET_W-1:0];
   wire gnt_set_after = mt_getm_after & (mt_getm_set_after == gnt_set);
   wire snp_set_after = mt_getm_after & (mt_getm_set_after == snp_set);
-  wire at_set_after = mt_getm_after & (mt_getm_set_after == at_set) &
-      (mt_getm_line_after != at_step_line);
+  wire at_set_after = mt_getm_after & (mt_getm_set_after == at_set) & ~mt_getm_step_after;
 
   wire gnt_ok = gnt_valid & ~gnt_set_busy & ~gnt_set_after & ~mt_atomic_m0 & ~mt_gnt_busy &
       (mt_wb_credit != {WB_CNT_W{1'b0}});
@@ -605,14 +606,18 @@ module chl_l1d_maint (
     end
   end
 
-  // line of a GetM grant in the cycle after its M2
+  // set of a GetM grant in the cycle after its M2, and whether the atomic step waited on it
+  // The atomic unit holds one request, so a step that was filled by this grant is the only step
+  // that can be valid in the cycle after.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mt_getm_after <= 1'b0;
-      mt_getm_line_after <= {LINE_W{1'b0}};
+      mt_getm_set_after <= {SET_W{1'b0}};
+      mt_getm_step_after <= 1'b0;
     end else begin
       mt_getm_after <= getm_fill_m2;
-      if (getm_fill_m2) mt_getm_line_after <= mt_line_m2;
+      mt_getm_step_after <= getm_fill_m2 & at_step_granted;
+      if (getm_fill_m2) mt_getm_set_after <= mt_line_m2[SET_W-1:0];
     end
   end
 
