@@ -898,6 +898,8 @@ The signals are those of the LSQ's sections "L1D load ports", "L1D store lanes",
      - both pipes
    * - a bank that the request needs is written in this cycle at the request's set (an atomic write one bank, a store-lane transfer its bank, also one that is dropped on an error record)
      - that pipe
+   * - a store lane's ready is withdrawn in this cycle because its error record was taken (below), in the lane's bank at the request's set, although nothing is written
+     - that pipe
 
 A request needs the bank of every doubleword that it touches inside its line. Every refusal depends only on the two request addresses and sizes and on registers of the cache, so ``l1ld{0,1}_req_ready`` is a shallow function of the request address. A refused request is a bank conflict for the LSQ.
 
@@ -919,7 +921,9 @@ A load request looks up the tags in C1, the cycle of its transfer, and a hit rea
 
 ``rsp_tag`` is 0 on a hit and has no meaning with status 2 or 3, and ``rsp_data`` is kept from the previous response on a miss. Every MSHR rule of this section and of the maintenance table applies to the MSHRs as they stand in the C2 of a miss: the status and the tag, the merge in the cycle of a fill and the cycle after it, the freeing at the end of M2+1 and the taking of a free MSHR or an error record. Two misses of one line in one cycle share one MSHR and get the same tag. When both pipes need a new MSHR for two lines in one cycle, pipe 0 takes the first free one. A miss with tag T is followed by exactly one raise of ``l1fill_valid`` with ``l1fill_tag`` = T, in its C2 or later. An MSHR stays matchable in the cycle of its fill and the cycle after it, so a miss of a load accepted before the tags change merges into it. An MSHR that is filled or turned into an error record raises the fill port in the cycle of its fill, so every load waiting on it reissues. No line is acquired while it is valid in the cache, and no two MSHRs hold one line. A new miss takes a free MSHR, lowest number first, and otherwise an error record, which stops answering at the end of that C2. An MSHR is not taken again before the GrantAck of its last grant has been transferred, and an error record is not taken in the cycle after its error grant's fill, because a load that took it then would count that fill, which came in its C1, as its own.
 
-Store lanes are ready from a register. ``l1st0_ready`` is high in a cycle when the cache holds the line of the lane 0 payload in E or M, has looked it up since the last change of any tag of its set, holds no maintenance operation of its set in MA or M0 of the previous cycle, and writes nothing else in its bank in this cycle. ``l1st1_ready`` needs the same for its payload and also ``l1st0_ready`` and a bank other than lane 0's. A payload is looked up through the shared tag port in a cycle in which M0 is empty, and both lanes are looked up together when they hold one line, so a lane can be ready in the cycle after its payload appears. After a two-lane transfer the two new payloads wait at least one cycle. A payload whose line is not held exclusively gets an MSHR with GetM and is looked up again after the grant. While the line has a GetS outstanding, the GetM waits for its fill. A payload on a line that has an error record is accepted and dropped (below).
+Store lane readies are decided a cycle ahead and come from registers. ``l1st0_ready`` is high in a cycle when the cache holds the line of the lane 0 payload in E or M, has looked it up since the last change of any tag of its set, holds no maintenance operation of its set in MA or M0 of the previous cycle, and writes nothing else in its bank in this cycle. ``l1st1_ready`` needs the same for its payload and also ``l1st0_ready``, a bank other than lane 0's and a lane 0 payload whose line has no error record. A payload is looked up through the shared tag port in a cycle in which M0 is empty, and both lanes are looked up together when they hold one line, so a lane can be ready in the cycle after its payload appears. After a two-lane transfer the two new payloads wait at least one cycle. A payload whose line is not held exclusively gets an MSHR with GetM and is looked up again after the grant. While the line has a GetS outstanding, the GetM waits for its fill. A payload on a line that has an error record is accepted and dropped (below).
+
+A GetM grant gives the payload that waited on it a ready cycle before the line can be snooped away. For a GetM grant transferred in cycle N, the lane 0 payload that waited on it is looked up in N+4 and ``l1st0_ready`` is high in N+5, and no snoop of the line is accepted before N+8 (maintenance operations, below).
 
 The atomic port takes one request at a time. For a request transferred in cycle A, an LR, an AMO and an SC that writes answer no earlier than cycle A+6, an SC that fails no earlier than A+4, and a request that meets an error record or an error grant in the cycle after it learns of the error. The response data of an SC and of an error are 0. LR, SC and AMOs are of word or doubleword size, naturally aligned, as RISC-V defines them. LR and AMOs need the line in E or M and acquire it with GetM otherwise. SC never acquires: it writes when the reservation is valid on its line and the line is in E or M, and fails otherwise. The reservation is set by an LR when it reads the line and cleared by any SC, by the eviction of the line and by any snoop that finds the line. After an LR, a snoop of the reserved line is not accepted for LR_HOLD cycles while the reservation stands. Results of LR and AMOs are the old memory value, sign-extended from the access size. An AMO of 32 bits works on the word at address bit 2. No snoop and no grant of the line meets an atomic between its read and its write, and every load request accepted after the response cycle sees the write.
 
@@ -1154,7 +1158,7 @@ A line of the cache is M, E, S or I. Besides the tags, a line can be in the writ
 Maintenance operations
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Grants, snoops and the steps of the atomic unit change the tags through one pipeline. An operation is accepted in cycle MA (the handshake cycle of a grant or snoop) and passes M0, M1 and M2 in the three following cycles. One operation is accepted in a cycle, taken in turn among the three sources. An operation is not accepted while M0 or M1 holds an operation of the same set, so that its lookup in M0 sees the state that the earlier one writes at the end of its M1 or M2. A grant is not accepted in the cycle after an atomic step is accepted. A grant also needs a free writeback entry, an empty GrantAck output and no other grant in M0 or M1, so grants are accepted at most one in four cycles and the GrantAck of each is output in its M2. A snoop needs a free slot in the response queue, which holds four responses. The turn moves to the source after the one accepted, so ``gnt_ready`` and ``snp_ready`` also depend on the valid and payload of the other sources.
+Grants, snoops and the steps of the atomic unit change the tags through one pipeline. An operation is accepted in cycle MA (the handshake cycle of a grant or snoop) and passes M0, M1 and M2 in the three following cycles. One operation is accepted in a cycle, taken in turn among the three sources. An operation is not accepted while M0 or M1 holds an operation of the same set, so that its lookup in M0 sees the state that the earlier one writes at the end of its M1 or M2. A grant is not accepted in the cycle after an atomic step is accepted, and an atomic step is not accepted while M0 holds a GetM grant, so neither writes a bank in the ready cycle of the other's store lane. No operation is accepted in the M2 of a grant that answers a GetM (an error grant included), so that M0 is free for the lookup of the store lane that waited on it, and in the cycle after that M2 no operation of the grant's set is accepted except the atomic step that waited on the grant. That step is therefore accepted in the first or second cycle after the grant's M2, before the snoop hold of its line ends. A grant also needs a free writeback entry, an empty GrantAck output and no other grant in M0 or M1, so grants are accepted at most one in four cycles and the GrantAck of each is output in its M2. A snoop needs a free slot in the response queue, which holds four responses. The turn moves to the source after the one accepted, so ``gnt_ready`` and ``snp_ready`` also depend on the valid and payload of the other sources.
 
 .. list-table::
    :header-rows: 1
@@ -1261,7 +1265,7 @@ Errors
    * - Case
      - Outcome
    * - grant with ``gnt_err``
-     - the MSHR becomes an error record of its line. Loads of the line get status 3, LR and AMOs get ``err``, and an SC fails. Store-lane payloads are accepted and dropped, each drop sets ERR_STATUS.STORE_DROPPED (ERR_STATUS.OVERFLOW when it was set already) and raises ``l1d_err``. The record answers until its MSHR is taken for a new miss, which prefers free MSHRs
+     - the MSHR becomes an error record of its line. Loads of the line get status 3, LR and AMOs get ``err``, and an SC fails. Store-lane payloads are accepted and dropped, each drop sets ERR_STATUS.STORE_DROPPED (ERR_STATUS.OVERFLOW when it was set already) and raises ``l1d_err``. The record answers until its MSHR is taken for a new miss, which prefers free MSHRs. A payload of the line transferred up to the C2 of that miss (cycle N) may still be dropped. In N+1 the ready of a lane whose payload rests on the record is withdrawn, so the payload is looked up again and gets an MSHR with GetM, and a payload transferred after N is written after its grant
    * - every MSHR busy
      - load status 2. Store lanes and atomics wait
    * - writeback buffer full
