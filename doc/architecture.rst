@@ -371,19 +371,21 @@ Grants, snoops and atomic steps share one pipeline, because each of them reads t
 
 M0 looks the set up through the shared port and compares the writeback buffer. M1 writes the state change of a victim or a snooped line, raises the coherence notice from a register set at the end of M0, and reads a dirty line out of all eight banks at the end of the cycle. Every load of such an M1 is refused. For a grant, M2 writes the line into all eight banks, installs the tag with the granted state in the way of a copy present in S or in the victim way, and outputs the fill port and the GrantAck. The MSHR is freed at the end of the next cycle, so a load that looked the old tags up and missed in the cycle before the fill still merges into it. A snoop's readout goes into the response queue in M2. An atomic step reads one bank at the end of M1, the atomic unit computes in the next cycle and writes at its end. A grant is not accepted in the cycle after an atomic step, because its M2 would fall on that write.
 
-Snoops wait behind two holds. After an LR the reserved line is not snooped for LR_HOLD cycles, so that a constrained LR/SC loop succeeds. After a GetM grant the line is not snooped for four cycles, so that the store lane or atomic that asked for it is performed before another hart can take the line away, which would otherwise let two harts take a line from each other without end.
+Snoops wait behind two holds. After an LR the reserved line is not snooped for LR_HOLD cycles, so that a constrained LR/SC loop succeeds. After a GetM grant the line is not snooped for four cycles, so that the store lane or atomic that asked for it is performed before another hart can take the line away, which would otherwise let two harts take a line from each other without end. The hold alone does not protect the requester, because other operations of the set could use the four cycles and keep its lookup or step out. The arbiter therefore takes nothing in the grant's M2, which leaves M0 free for the store lane's lookup, and nothing of the grant's set in the cycle after except the atomic step that waited on the grant. It also takes no atomic step while a GetM grant is in M0, so that no atomic write lands in the bank of the store lane's ready cycle. The atomic unit flags the fill of its own GetM in M2, and the arbiter registers that flag, so the exemption needs no line compare in front of the pick.
 
 Cache store lanes
 ~~~~~~~~~~~~~~~~~
 
 The lane readies are registers, because the LSQ reads them late in its cycle and a compare of the lane address with the tags would not fit. The store unit keeps the lookup result (way and state) of each lane position. A payload without a result is looked up through the shared tag port in a cycle that M0 leaves free, one line a cycle, and one lookup serves both lanes when they hold one line. A result is dropped when any tag of its set changes, which covers victims, snoops and installs. When lane 0 is taken alone the lane 1 result moves to lane 0 with its payload. A payload whose line is absent or in S asks the MSHRs for a GetM and is looked up again after the grant.
 
+A result that finds an error record keeps the record's MSHR number, and it ends when that MSHR stops being an error record, because taking a record for a new miss writes no tag. The verdict reads the registered record flags of the MSHRs, so it ends in the cycle after the take. The ready of that cycle was registered on the old verdict and is withdrawn by the fallen flag, so no payload is dropped after the take. Lane 1 is never ready beside a verdict of lane 0, so a withdrawal concerns only the verdict's own lane, and the write strobes and the busy banks that refuse loads stay on the registered readies.
+
 Cache timing budget
 ~~~~~~~~~~~~~~~~~~~
 
 The LSQ's constraints give the load-port readies 600 ps after the clock edge, so the path from the request address through the bank decode, the set compares with the registered write sets and the pipe-0 bank overlap into ``l1ld{0,1}_req_ready`` holds only a few gates. The C1 path runs from the address through the 8-way tag compare of the set to the read address of the banks, and C2 from the bank read data through the 8:1 byte alignment and the 16-way MSHR compare into the response register. The AMO ALU has its own cycle, because a 64-bit add or compare after the bank read would not fit in M2. The snoop and grant readies depend on their channel's line through the MSHR line mux (grants) and the set compares with M0 and M1, and on registers otherwise.
 
-The constraints are in ``syn/chl_l1d.sdc``. The LSQ drives its L1D ports from registers, so they reach the cache 150 ps after the clock edge, and every output that the LSQ reads must be valid 600 ps after the edge, where the LSQ's constraints time its inputs. The L2 channels and the register port have 600 ps at both ends. ``make synth-l1d`` runs ``make synth`` on the cache at its default size and prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair. The figures are those of the present RTL:
+The constraints are in ``syn/chl_l1d.sdc``. The LSQ drives its L1D ports from registers, and its constraints hold them to 150 ps after the clock at their register clock pins. With 30 ps of wire they reach the cache 180 ps after the clock edge, with a 65 ps transition, and every output that the LSQ reads must be valid 600 ps after the edge, where the LSQ's constraints time its inputs. Every other input is driven by a BUFx2 and every output carries the load of four BUFx2 inputs. The L2 channels and the register port have 600 ps at both ends. ``make synth-l1d`` runs ``make synth`` on the cache at its default size and prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair. The figures are those of the present RTL:
 
 .. list-table::
    :header-rows: 1
@@ -392,39 +394,43 @@ The constraints are in ``syn/chl_l1d.sdc``. The LSQ drives its L1D ports from re
      - Latest path
      - Cells
      - Slack
-   * - load-port ready (worst of the design)
+   * - MSHR allocation into the age bits (worst of the design)
+     - MSHR error flag, ``ms_older`` register
+     - 45
+     - -46 ps
+   * - load-port ready
      - ``l1ld1_req_addr[0]``, ``l1ld1_req_ready``
-     - 12
-     - -28 ps
+     - 11
+     - -37 ps
    * - AMO ALU into the array write data
-     - AMO operand register, write data pin of a bank macro
-     - 56
-     - -25 ps
+     - AMO memory register, write data pin of a bank macro
+     - 41
+     - +96 ps
    * - store-lane readies
-     - ``l1st0_valid``, lane 0 ready register
-     - 31
-     - +387 ps
+     - ``gnt_id``, lane 0 ready register
+     - 24
+     - +293 ps
    * - grant and snoop readies
      - ``gnt_id``, ``snp_ready``
-     - 13
-     - +459 ps
+     - 15
+     - +340 ps
    * - maintenance arbitration into M0
      - ``gnt_id``, M0 line register
-     - 21
-     - +491 ps
+     - 20
+     - +464 ps
    * - C1, request address to the bank read address
-     - ``l1ld0_req_addr[11]``, read address pin of a bank macro
-     - 24
-     - +543 ps
+     - ``l1ld0_req_addr[7]``, read address pin of a bank macro
+     - 29
+     - +576 ps
    * - C2, MSHR answer into the response
-     - MSHR state register, response status register of pipe 1
-     - 17
-     - +1,142 ps
+     - MSHR error flag, response status register of pipe 1
+     - 23
+     - +1,202 ps
    * - C2, bank read data into the response
-     - bank macro, response data register of pipe 1
+     - bank macro, response data register of pipe 0
      - 9
-     - +1,736 ps
+     - +1,722 ps
 
-Five endpoints fail, with a total negative slack of -130 ps: ``l1ld1_req_ready``, through the decode of the request's low address bits and the bank overlap of the two pipes, and four write data pins of bank macros, through the 64-bit add or compare of the AMO ALU and the write select of the bank. The cache has 156,574 cells, 30,607 of them flops, and 32 macros, with no latch, in 31,366 um2. The synthesis estimate of the layout misses the clock by 147 ps, on a path from the address register of the atomic unit through the set compare of its write into ``l1ld0_req_ready``. The estimate launches that register at the end of the clock tree and times the port from the ideal clock, so a ready that depends on a registered write set has to settle about 275 ps after the edge at the registers.
+Twelve endpoints fail: ten age bits of the MSHRs, through the allocation of a new miss, and the two load-port readies, one from the request address through the bank decode and the bank overlap of the two pipes, and one from the address register of the atomic unit through the set compare of its write. The cache has 157,187 cells, 30,615 of them flops, and 32 macros, with no latch, in 31,422 um2. The synthesis estimate of the layout misses the clock by 146 ps, on a path from the address register of the atomic unit through the set compare of its write into ``l1ld1_req_ready``. The estimate launches that register at the end of the clock tree and times the port from the ideal clock, so a ready that depends on a registered write set has to settle about 275 ps after the edge at the registers. Runs of RTL that differ in a few gates have moved these paths by up to about 130 ps, so the worst group changes between runs.
 
 Two restructurings were made after the first run, which had -57 ps on the AMO path, +4 ps on the load-port ready and an estimate 124 ps short. The word of a 32-bit AMO is now picked and extended as the read data is taken in M2, so the ALU starts from registers, and a grant's fill refuses every load in its M2 instead of only those of its set. A second run with only those changes had -12 ps on the load-port ready as its worst path. The carry into the next bank is now decoded from the offset and size without an adder. The remaining misses are listed in :doc:`known_issues`. The cache has not been laid out.
