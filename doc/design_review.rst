@@ -168,3 +168,37 @@ The plan of the L1 data cache was reviewed before its RTL was written by a revie
      - clock miss, contract violation
      - Lane readiness is decided a cycle ahead from one lookup result per lane position, and the readies are registers. Loads are refused on the registered set and bank of a lane write. After a two-lane transfer the lanes wait a cycle, which keeps one doubleword a cycle.
      - ``lane_bandwidth``, ``make synth`` of the cache (not run yet)
+
+Review of the cache repairs
+---------------------------
+
+Two faults were found in the cache after its first landing, one by a reviewer's case and one by the pipeline model, and their mends were reviewed in turn by a reviewer who had the specification and the RTL. Each row names the cache test that covers it, which fails on the RTL before the mend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Line X has an error record. A store of line Y (absent) is on lane 0 and a doubleword of X on lane 1, looked up while the record stands. Loads of other lines take every free MSHR and then X's record. Y's grant arrives, X's payload moves to lane 0, is accepted and dropped, and no GetM of X is sent.
+     - data corruption
+     - A lane result keeps the MSHR number of its error record and ends when that MSHR stops being an error record, since the take writes no tag. The ready of the cycle after the take is withdrawn.
+     - ``repair_err_record_taken``, ``repair_err_record_boundary``
+   * - The first form of that fix ended the verdict in the cycle of the take, from the MSHR allocation of that cycle, which made the lane 1 ready the worst path of the cache (-127 ps).
+     - clock miss
+     - The verdict reads the registered record flags, and the ready that was registered on the old verdict is withdrawn in the cycle after the take. Lane 1 is never ready beside a verdict of lane 0, so the write strobes and the busy banks need no withdrawal.
+     - ``repair_err_record_boundary``, ``make synth-l1d``
+   * - A store waits on its GetM. Operations of the line's set use the four cycles of the snoop hold after the grant, so the lane's lookup is dropped or not made, and a snoop then takes the line before the store had a ready cycle, over and over.
+     - hang
+     - No operation enters MA in the M2 of a GetM grant, and none of its set in the cycle after, so the lane is looked up in N+4 and ready in N+5 for a grant in N.
+     - ``repair_getm_grant_hold``, ``repair_getm_snoop_hold`` and the pipeline model
+   * - With that fix, an AMO to a line in the store's bank enters MA in the cycle after the GetM grant's MA and writes the bank in N+5, a grant of the set follows, and the store again has no ready cycle before the snoop hold ends.
+     - hang
+     - No atomic step is accepted while M0 holds a GetM grant.
+     - ``repair_getm_atomic_bank``
+   * - With the same fix, an AMO waits on its GetM. A snoop of another line of the set wins the first cycle that the set is open again, a grant of another set the next, and the snoop of the AMO's line wins when the hold ends, over and over.
+     - hang
+     - The atomic step that waited on the grant is exempt from the set rule in the cycle after M2, from a registered flag of the atomic unit's own fill, so it is accepted in the first or second cycle after M2.
+     - ``repair_getm_atomic_starve``
