@@ -78,7 +78,7 @@ L1 data cache
    * - the LSQ on the cache
      - not built yet. No testbench wires ``chl_lsq`` to ``chl_l1d``, so the LSQ's tests, the Spike traces, the litmus tests of two harts and the LSQ's targets on a warm cache have not run through the cache. The LSQ's tests use the testbench's L1D model
    * - 400 MHz at the ASAP7 slow corner, cache at full size
-     - missed in static timing before repair after two restructurings. ``make synth-l1d`` gives a worst slack of -28 ps after the 50 ps setup margin, with five failing endpoints: ``l1ld1_req_ready`` through the bank overlap of the two pipes, and the AMO ALU into four write data pins of the array. The synthesis estimate of the layout misses the clock by 147 ps on the set compare of the atomic write into ``l1ld0_req_ready``. The best run had -12 ps. The cure for the ready is a grant that compares the request's set with write sets decoded a cycle ahead, and for the AMO a write one cycle later, which moves the atomic write and the rule that no grant enters in the cycle after an atomic step
+     - missed in static timing before repair. ``make synth-l1d`` gives a worst slack of -46 ps after the 50 ps setup margin, with 12 failing endpoints: ten age bits of the MSHRs (``ms_older``) through the allocation of a new miss, and ``l1ld{0,1}_req_ready`` (-37 ps) through the bank decode and the set compares with the registered write sets, now timed from the LSQ's arrival at 180 ps. The synthesis estimate of the layout misses the clock by 146 ps, from the address register of the atomic unit through the set compare of its write into ``l1ld1_req_ready``. Synthesis moves these paths by up to about 130 ps between runs of RTL that differ in a few gates, so a figure of one run says little about a small change. The cure for the ready is a grant that compares the request's set with write sets decoded a cycle ahead, and for the AMO a write one cycle later, which moves the atomic write and the rule that no grant enters in the cycle after an atomic step
    * - layout of the cache
      - not made
    * - grant rate
@@ -94,6 +94,10 @@ L1 data cache
    * - cover properties of the store-lane checker
      - not in the cache's list of cover points, so ``make coverage`` does not require them
    * - the cache's pipeline model
-     - ``dv/model/chl_l1d_pipe.m`` passes on its own (600,774 states) but is not yet in ``make model`` or :doc:`protocol_model`, because it differs from the specification in one rule: it answers only the first snoop of a writeback entry from the entry and later ones "not held", which its L2 without a directory needs, while the specification, the message model and the RTL answer every snoop from the entry. Its L2 is to be given a directory before it joins
-   * - progress of a store lane against snoops after its GetM grant
-     - the pipeline model shows that the four-cycle grant hold of the RTL does not protect the store: another operation of the same set can use the whole window, drop the lane's lookup, and a snoop then takes the line before the store had a ready cycle, which repeated would starve the store buffer. The cure found by the model is that no maintenance operation of the set enters MA in the M2 of a GetM grant and the cycle after. Not yet in the RTL, and no cache test reaches the case
+     - ``dv/model/chl_l1d_pipe.m`` passes on its own (600,774 states) but is not yet in ``make model`` or :doc:`protocol_model`, because it differs from the specification in one rule: it answers only the first snoop of a writeback entry from the entry and later ones "not held", which its L2 without a directory needs, while the specification, the message model and the RTL answer every snoop from the entry. Its L2 is to be given a directory before it joins. It has one set and no atomic unit, so it cannot show faults that need operations of other sets or atomic steps, such as the two that the cache's repair tests ``repair_getm_atomic_bank`` and ``repair_getm_atomic_starve`` cover
+   * - an atomic step and a store lane that wait on one GetM grant
+     - the atomic step that waited on a GetM grant may enter MA in the cycle after the grant's M2, and a store lane that waited on the same grant then loses its ready cycle of N+5 and is protected by the four-cycle snoop hold alone. The LSQ never offers an LR, SC or AMO while a store buffer entry is undrained, so only another client of the cache can make the case, and no test makes it
+   * - the store-lane guarantees against other clients
+     - ``repair_getm_atomic_bank`` offers an AMO beside a waiting store-lane payload, which the LSQ never does, and the cache is mended for it. No other such combination of the atomic port and the store lanes has been searched for
+   * - the error drops in the random cache tests
+     - the testbench's store model counts every transfer on a line that once had an error grant as a drop, so the random tests cannot see a late drop. ``repair_err_record_taken`` and ``repair_err_record_boundary`` check it on lane 0 only

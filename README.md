@@ -77,7 +77,7 @@ Of the cache, working and tested at its own top level (`dv/cache`):
 - two load pipes with a response exactly two cycles after the request, pipe 0 winning a shared bank, and refusals decided from the addresses and registers only;
 - 16 MSHRs with merging, two misses of one line sharing one, error records, the acquire channel oldest first, and acquires held behind a writeback of their line;
 - the two store lanes with registered readies, one lookup result per lane position, GetM for lines absent or in S, and drops on error records;
-- the maintenance pipeline for grants, snoops and atomic steps, with silent eviction of S, PutM and PutE through two writeback entries, snoops answered from the writeback buffer, coherence notices to the LSQ, and the LR and grant holds of snoops;
+- the maintenance pipeline for grants, snoops and atomic steps, with silent eviction of S, PutM and PutE through two writeback entries, snoops answered from the writeback buffer, coherence notices to the LSQ, and the LR and grant holds of snoops, behind which the store lane or atomic step that waited on a GetM grant always gets its turn;
 - LR, SC and every AMO at 32 and 64 bits;
 - the register block and its C header `sw/chl_l1d_regs.h`.
 
@@ -151,7 +151,7 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 | GetS after the load's response | no later than 2 cycles | 1 cycle (cycle N+3 for a request in N) | `make test`, `lat_gets` |
 | fill port after a grant with a clean victim | no later than 3 cycles | 3 cycles | `make test`, `lat_fill` |
 | snoop response after the snoop, outside an LR hold | no later than 4 cycles | 4 cycles | `make test`, `lat_snoop` |
-| clock, L1 data cache at full size, ASAP7 slow corner | 400 MHz | missed in static timing before repair with -28 ps after the 50 ps setup margin and five failing endpoints (best run -12 ps), and by 147 ps in the synthesis estimate of the layout; not laid out (see the known issues) | `make synth-l1d` |
+| clock, L1 data cache at full size, ASAP7 slow corner | 400 MHz | missed in static timing before repair with -46 ps after the 50 ps setup margin and 12 failing endpoints (MSHR age bits, and the load-port readies at -37 ps), and by 146 ps in the synthesis estimate of the layout; not laid out (see the known issues) | `make synth-l1d` |
 
 ## Release
 
