@@ -101,7 +101,7 @@ The full and the small size (4 sets, 2 ways, 4 MSHRs, 1 writeback entry) are lin
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. With the cache in the suite, a run of `.ci/run` on a clean clone with an empty HOME, on eight cores shared with other jobs (load average 10 to 12), took lint 62 s, test 2,141 s (576 runs) and elab 2 s, and stopped at coverage on three cover points that were then taken off the list as unreachable. Coverage, formal and mutants were then run in the same clone on the corrected list: coverage 19 s, formal 393 s and mutants 71 s (45 killed, m15 of the LSQ waived as before, every cache row killed). The whole is over the 40-minute aim of CI. The run before the cache, on a machine shared with one layout job, took 25 minutes 37 seconds. No run on an idle machine or on two cores has been made with the cache.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone of this version with an empty HOME, on eight idle cores, took lint 25 s, test 695 s (600 runs: 598 passed and the two runs of the known failure `throughput` failed as listed), elab 1 s, coverage 6 s, formal 102 s and mutants 13 s (45 killed, m15 of the LSQ waived as before), about 14 minutes in all. Coverage of the cache was 99.4% of lines and 100% of branches with 45 of 45 cover points hit. No run on two cores has been made with the cache.
 
 | Target | What it runs |
 |---|---|
