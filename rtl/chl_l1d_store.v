@@ -153,10 +153,6 @@ module chl_l1d_store (
   wire [LANES-1:0] lane_take = lane_valid & lane_ready;
   wire [LANES-1:0] lane_drop = lane_take & st_res_error;
 
-  assign record_fallen[0] = st_res_error[0] & ~record_at(ms_error, st_wait_id[0+:MSHR_TAG_W]);
-  assign record_fallen[1] = st_res_error[1] & ~record_at(
-      ms_error, st_wait_id[MSHR_TAG_W+:MSHR_TAG_W]
-  );
   assign lane_ready = st_ready & ~record_fallen;
   assign l1st0_ready = lane_ready[0];
   assign l1st1_ready = lane_ready[1];
@@ -232,12 +228,13 @@ module chl_l1d_store (
       wire keep = lane_valid[lane] & ~written;
       wire [MSHR_TAG_W-1:0] wait_id = st_wait_id[lane*MSHR_TAG_W+:MSHR_TAG_W];
       wire filled = mt_fill_valid_m2 & (mt_fill_id_m2 == wait_id);
-      wire record_gone = st_res_error[lane] & ~record_at(ms_error, wait_id);
+
+      assign record_fallen[lane] = st_res_error[lane] & ~record_at(ms_error, wait_id);
 
       // A retry looks the line up again at once instead of waiting for a fill, because the MSHRs
       // also answer retry while an entry waits for its GrantAck, which no fill announces.
       assign cur_valid[lane] = keep & (look | (st_res_valid[lane] & ~(ask & ~own_error) &
-          ~record_gone));
+          ~record_fallen[lane]));
       assign cur_state[lane*STATE_W+:STATE_W] = look ? look_state :
           st_res_state[lane*STATE_W+:STATE_W];
       assign cur_way[lane*WAY_W+:WAY_W] = look ? tag_sh_way : st_res_way[lane*WAY_W+:WAY_W];
