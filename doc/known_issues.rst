@@ -14,7 +14,7 @@ Failing tests are marked ``known`` in their test list, run in ``make test`` with
    * - Test
      - Reason
    * - ``throughput`` (``dv/tests/tests.txt``)
-     - target 3 is missed. The test uses 93.89% of the two-load, one-store slots on seed 1 (35,504 cycles, 4,339 bank refusals) and 93.60% to 93.89% over seeds 1 to 8, against 95%. The two loads of a cycle need one L1D bank one time in eight, pipe 1 is then refused, and the reissue of the refused load takes a pipe slot, so every refusal costs exactly one load slot and the interface bounds the share at 15/16 (93.75%). The load timing of the interface sends the address of ``la0`` to pipe 0 and of ``la1`` to pipe 1 in the next cycle, so the unit has no choice of pairs. Reaching 95% needs more L1D banks (16 banks bound the share at 96.9%) or loads paired by bank from three or more candidates, which gives up the four-cycle load-to-use of a held load
+     - target 3 is missed. The test uses 93.89% of the two-load, one-store slots on seed 1 (35,504 cycles, 4,339 bank refusals) and 93.60% to 93.89% over seeds 1 to 8 (mean 93.73%), against 95%. When the two loads of a cycle need one L1D bank, pipe 1 is refused and the refused load is reissued in a later pipe slot, so every refusal costs one load slot and the share is loads / (loads + refusals). With random addresses two loads meet in one of the eight banks one time in eight, whether they are new or reissued. The expected share is therefore 15/16 (93.75%). This is a mean and not a bound, and a run of this length scatters around it by about 0.09 percentage points (one standard deviation), which matches the 4,339 to 4,560 refusals of seeds 1 to 8. If a reissued load never met a bank again, the mean would rise only to 17/18 (94.4%), still below 95%. The load timing of the interface sends the address of ``la0`` to pipe 0 and of ``la1`` to pipe 1 in the next cycle, so the unit has no choice of pairs. Reaching 95% needs more L1D banks (16 banks give an expected share of 31/32, or 96.9%) or loads paired by bank from three or more candidates, which gives up the four-cycle load-to-use of a held load
 
 Weaknesses of the tests
 -----------------------

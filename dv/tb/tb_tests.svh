@@ -380,8 +380,7 @@
   endtask
 
   // two loads and a store in each triple
-  // the two loads of a cycle share a bank about one time in eight, and the reissue of the refused one takes
-  // an address slot, so the share stays near 15/16
+  // a load refused on a bank conflict takes another address slot when it is reissued
   task automatic t_throughput();
     int ops = 100000;
     int t0;

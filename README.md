@@ -133,7 +133,7 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 | issue after store data arrives, one waiting load | 2 cycles | 2 cycles (S1 in M+2, writeback in M+5) | `make test`, `latency_data_wake` |
 | issue after store data, eight loads on one store | | 2, 2, 3, 3, 4, 4, 5, 5 cycles | `make test`, `latency_contended` |
 | flush request after a store address resolves past a performed younger load | 3 cycles | 3 cycles | `make test`, `latency_flush_request` |
-| two-load, one-store issue slots, 100,000 random non-aliasing ops, all-hit L1D that keeps its bank rule, speculative | 95% | missed: 93.89% (35,504 cycles, 4,339 bank refusals), 93.60% to 93.89% over seeds 1 to 8, bounded at 93.75% by the interface (see the known issues) | `make test`, `throughput` |
+| two-load, one-store issue slots, 100,000 random non-aliasing ops, all-hit L1D that keeps its bank rule, speculative | 95% | missed: 93.89% (35,504 cycles, 4,339 bank refusals), 93.60% to 93.89% over seeds 1 to 8 (see the known issues) | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,114.5 in both simulators, 2,229 over 2,000 iterations (a replaced request counts for both loads) | `make test`, `mdp_loop` |
 | line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,164 of 1,164 line points) and 100% of branches (478 of 478), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
@@ -155,7 +155,7 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 
 ## Release
 
-This is release 1.0. It passes lint, test, elab, coverage, formal and mutants, the six targets of CI, and every step of `make pnr`: layout with every net routed, no router violation and no negative setup or hold slack at the WC and BC corners, the routed netlist proved equal to its RTL, and `smoke` on the synthesized netlist. No known issue is a data corruption or a hang. The figures of the release are those of the measured results above, each with the make target that measured it. Two targets are missed: target 3, whose share of issue slots the interface's L1D bank rule bounds below 95%, and 400 MHz at full size in synthesis before repair (see the known issues). The L1D-facing outputs are timed against a launch budget of 150 ps from their register clock pins, and the cache's constraints time these nets from 180 ps, that budget and 30 ps of wire.
+This is release 1.0. It passes lint, test, elab, coverage, formal and mutants, the six targets of CI, and every step of `make pnr`: layout with every net routed, no router violation and no negative setup or hold slack at the WC and BC corners, the routed netlist proved equal to its RTL, and `smoke` on the synthesized netlist. No known issue is a data corruption or a hang. The figures of the release are those of the measured results above, each with the make target that measured it. Two targets are missed: target 3, whose expected share of issue slots under the interface's L1D bank rule is below 95%, and 400 MHz at full size in synthesis before repair (see the known issues). The L1D-facing outputs are timed against a launch budget of 150 ps from their register clock pins, and the cache's constraints time these nets from 180 ps, that budget and 30 ps of wire.
 
 The release is of the LSQ. The L1 data cache is not part of it and has open items in the known issues.
 
