@@ -33,7 +33,7 @@ Weaknesses of the tests
    * - the joins of the flush request chain
      - ``sq_a1``, ``lq_search`` and ``replay_flush`` prove the steps from A0 to A3 one unit at a time, and ``lq_candidates`` proves of ``chl_lq`` the rules that ``replay_flush`` takes for its candidates. The chain is still not one proof. The LQ head of the candidate harness is its own record, which follows the rules under which ``alloc_queues`` proves the head of ``chl_alloc``, and the two are joined by that argument only. The rule that a held ``fr_rob`` stays within 256 positions of ``rob_head`` is a rule of the ROB and is assumed. The proofs of the chain run at ``LQ_ENTRIES`` = 8 and ``SQ_ENTRIES`` = 4, so the full size, whose LQ of 96 entries wraps at a size that is not a power of two, is covered by the checkers in simulation only (``a_flush_a3`` and the ``a_cand_`` assertions of the LQ checker)
    * - the choice of the youngest of two store buffer entries that could take a merge
-     - not reached by ``sb_order_coal1``. At its 9 entries a commit is taken with at most five entries in the buffer, so only the fifth can take a merge. The proof rests the choice on the open bits, which it asserts for every entry, and the scoreboard models the choice in simulation at 16 entries. At 16 entries an earlier form of the harness was not decided within 10 minutes, and the present form has not been run at that size
+     - not reached by ``sb_order_coal1``. At its 9 entries a commit is taken with at most five entries in the buffer, so only the fifth can take a merge. The proof rests the choice on the open bits, which it asserts for every entry, and the scoreboard models the choice in simulation at 16 entries. At 16 entries an earlier form of the harness was not decided within 10 minutes in a run by hand, and the present form has not been run at that size
    * - generate branches that no shipped build takes
      - have no coverage points, so line and branch coverage does not count them. The unsupported-shape stop of the RAM wrapper is the only such branch
    * - an atomic result beside due store completions
@@ -94,7 +94,7 @@ L1 data cache
    * - cover properties of the store-lane checker
      - not in the cache's list of cover points, so ``make coverage`` does not require them
    * - the cache's pipeline model
-     - ``dv/model/chl_l1d_pipe.m`` passes on its own (600,774 states) but is not yet in ``make model`` or :doc:`protocol_model`, because it differs from the specification in one rule: it answers only the first snoop of a writeback entry from the entry and later ones "not held", which its L2 without a directory needs, while the specification, the message model and the RTL answer every snoop from the entry. Its L2 is to be given a directory before it joins. It has one set and no atomic unit, so it cannot show faults that need operations of other sets or atomic steps, such as the two that the cache's repair tests ``repair_getm_atomic_bank`` and ``repair_getm_atomic_starve`` cover
+     - ``dv/model/chl_l1d_pipe.m`` passes when the model checker is run on it by hand (600,774 states) but is not yet in ``make model`` or :doc:`protocol_model`, because it differs from the specification in one rule: it answers only the first snoop of a writeback entry from the entry and later ones "not held", which its L2 without a directory needs, while the specification, the message model and the RTL answer every snoop from the entry. Its L2 is to be given a directory before it joins. It has one set and no atomic unit, so it cannot show faults that need operations of other sets or atomic steps, such as the two that the cache's repair tests ``repair_getm_atomic_bank`` and ``repair_getm_atomic_starve`` cover
    * - an atomic step and a store lane that wait on one GetM grant
      - the atomic step that waited on a GetM grant may enter MA in the cycle after the grant's M2, and a store lane that waited on the same grant then loses its ready cycle of N+5 and is protected by the four-cycle snoop hold alone. The LSQ never offers an LR, SC or AMO while a store buffer entry is undrained, so only another client of the cache can make the case, and no test makes it
    * - the store-lane guarantees against other clients

@@ -77,7 +77,7 @@ Of the cache, working and tested at its own top level (`dv/cache`):
 - two load pipes with a response exactly two cycles after the request, pipe 0 winning a shared bank, and refusals decided from the addresses and registers only;
 - 16 MSHRs with merging, two misses of one line sharing one, error records, the acquire channel oldest first, and acquires held behind a writeback of their line;
 - the two store lanes with registered readies, one lookup result per lane position, GetM for lines absent or in S, and drops on error records;
-- the maintenance pipeline for grants, snoops and atomic steps, with silent eviction of S, PutM and PutE through two writeback entries, snoops answered from the writeback buffer, coherence notices to the LSQ, and the LR and grant holds of snoops, behind which the store lane or atomic step that waited on a GetM grant always gets its turn;
+- the maintenance pipeline for grants, snoops and atomic steps, with silent eviction of S, PutM and PutE through two writeback entries, snoops answered from the writeback buffer, coherence notices to the LSQ, and the LR and grant holds of snoops, behind which the store lane or atomic step that waited on a GetM grant gets its turn unless both waited on one grant, which the LSQ never causes (see the known issues);
 - LR, SC and every AMO at 32 and 64 bits;
 - the register block and its C header `sw/chl_l1d_regs.h`.
 
@@ -106,7 +106,7 @@ This is the command that CI runs, and `.ci/run` prints the time of each target a
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator and slang lint of every shipped build of the LSQ and of the cache (full and small), and the format check of `rtl/` |
-| `make test` | every line of the test lists of the LSQ and of the cache in both simulators, each build compiled once in each, with a coverage file from every Verilator run |
+| `make test` | every line of the test lists of the LSQ, of the cache and of the unit testbenches of the SQ and the atomic unit in both simulators, each build compiled once in each, with a coverage file from every Verilator run |
 | `make elab` | the elaboration check of the full LSQ and of the full cache: no latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage and the hits of the cover points of each block (the LSQ and the cache), merged from the coverage files that `make test` left |
 | `make formal` | every proof task of the formal section of [doc/verification.rst](doc/verification.rst) in parallel, passing only when each ends with PASS |
@@ -136,7 +136,7 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 | two-load, one-store issue slots, 100,000 random non-aliasing ops, all-hit L1D that keeps its bank rule, speculative | 95% | missed: 93.89% (35,504 cycles, 4,339 bank refusals), 93.60% to 93.89% over seeds 1 to 8 (see the known issues) | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,114.5 in both simulators, 2,229 over 2,000 iterations (a replaced request counts for both loads) | `make test`, `mdp_loop` |
-| line and branch coverage of `rtl/` over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,164 of 1,164 line points) and 100% of branches (478 of 478), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
+| line and branch coverage of the LSQ's RTL (`rtl/chl_lsq.f`) over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,164 of 1,164 line points) and 100% of branches (478 of 478), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
 | clock after layout, layout build, ASAP7 WC corner | 400 MHz | met, setup slack +21 ps (an L1D-facing output against its 150 ps launch budget, the other paths +202 ps or more) and hold slack +55 ps, with extracted wires and a propagated clock | `make pnr` |
 | clock after layout, layout build, ASAP7 BC corner | 400 MHz | met, setup slack +92 ps (the launch budget) and hold slack +22 ps | `make pnr` |
 | router violations and unrouted nets, layout build | 0 and 0 | 0 and 0 (of 91,976 signal nets) | `make pnr` |
@@ -144,7 +144,7 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 | cells and area, layout build | | 93,792 cells and 4 macros, 13,058 um2 (1,124 um2 of macros) in a core of 22,504 um2, 2.3 minutes of layout steps on 3 threads, 3.4 minutes for the whole of `make pnr` | `make pnr` |
 | valid and ready outputs known after reset, synthesized netlist of the layout build from unknown state | every cycle | every cycle of `smoke` (306 cycles), which passes | `make pnr`, `smoke` |
 | clock, full size, ASAP7 slow corner | 400 MHz | missed in static timing before repair with -21 ps after the 50 ps setup margin and 191 failing endpoints, all from the input `dp_sq1_rob`, which synthesis leaves unbuffered, with +30 ps between registers, and by 36 ps in the synthesis estimate of the layout; not measured after layout (see the known issues) | `make synth` |
-| load response of the cache | two cycles after the request | two cycles after each of 5,538 accepted requests | `make test`, `lat_load_response` |
+| load response of the cache | two cycles after the request | two cycles after each of 5,521 accepted requests (5,470 hits and 51 misses, with 480 refusals) | `make test`, `lat_load_response` |
 | load hits of the cache on different banks | two a cycle | two in each of 200 cycles | `make test`, `bw_load_hits` |
 | store lanes of the cache, lines held exclusively | one doubleword a cycle | 256 doublewords in 255 cycles | `make test`, `review_l5_store_bandwidth` |
 | misses outstanding in the cache | 16 | 16 with distinct tags, the next miss answered with no MSHR free | `make test`, `lat_misses_outstanding` |
