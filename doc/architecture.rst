@@ -180,7 +180,7 @@ The clear counter counts cycles up to MDP_CLEAR and then clears every valid bit.
 
 With ``MDP_EN`` at 0 the top leaves ``chl_mdp`` out and ties the predicted wait of both pipes to 0.
 
-The training indices are registered one-hot, which keeps their decode off the path from the LQ and SQ set reads into the write buffer. ``make synth`` at full size reports the worst path that starts in the predictor as the ``mdp`` path: +297 ps, from a buffered set through the lookup compare of D+1 into the set of an SQ entry.
+The training indices are registered one-hot, which keeps their decode off the path from the LQ and SQ set reads into the write buffer. ``make synth`` at full size reports the worst path that starts in the predictor as the ``mdp`` path: +791 ps, from the registered LQ lookup index of load pipe 1 (``look_lq_idx1_l1``) into its S1 set register (``lp1_set_s1``).
 
 RAM wrapper
 -----------
@@ -247,7 +247,7 @@ A flush kills every LQ and SQ entry at or younger than the flush position. The L
 Timing
 ------
 
-At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the violation pick, the tail rollback after a flush and the commit into the store buffer. ``make synth`` at full size prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair:
+At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the violation pick, the tail rollback after a flush and the commit into the store buffer. ``make synth`` at full size prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair. Inputs arrive 600 ps after the clock edge by the constraints. The L1D-facing outputs are held to 150 ps after the clock at their register clock pins, and the slack of that group is measured against this budget:
 
 .. list-table::
    :header-rows: 1
@@ -256,46 +256,60 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
      - Latest path
      - Cells
      - Slack
-   * - commit into the store buffer (worst of the design)
+   * - any path (worst of the design)
+     - ``dp_sq1_rob``, ``mask_stored`` bit of an LQ entry
+     - 17
+     - -21 ps
+   * - L1D-facing outputs
+     - store lane 0 valid register, ``l1st0_valid``
+     - 1
+     - +23 ps
+   * - commit into the store buffer (latest between registers)
      - store buffer head image register, store buffer mask register
-     - 31
-     - +100 ps
+     - 26
+     - +30 ps
+   * - tail rollback
+     - ``fl_rob``, LQ tail register
+     - 23
+     - +50 ps
    * - into the SQ
      - ``sa_idx``, SQ entry end byte
      - 26
-     - +236 ps
+     - +113 ps
+   * - into the LQ state
+     - ``fl_valid``, LQ entry state
+     - 14
+     - +180 ps
    * - flush request
-     - S3 half register of a load pipe, flush request cause register
-     - 28
-     - +312 ps
-   * - SQ completion pick
-     - SQ entry op, second completion register
-     - 32
-     - +342 ps
+     - ``fl_rob``, flush request ROB position register
+     - 21
+     - +287 ps
+   * - reissue pick
+     - LQ wait argument, S0 valid register of a reissue on load pipe 1
+     - 34
+     - +384 ps
    * - wake-up and fill into the LQ state
      - ``sd_valid``, LQ entry state
      - 26
-     - +399 ps
+     - +401 ps
+   * - SQ completion pick
+     - SQ entry op, second completion register
+     - 36
+     - +408 ps
    * - S1 search and select
-     - S1 byte range register of a load pipe, S2 one-hot select register
-     - 28
-     - +411 ps
-   * - tail rollback
-     - ``fl_rob``, LQ tail register
-     - 20
-     - +522 ps
-   * - reissue pick
-     - LQ wait argument, S0 valid register of a reissue
+     - S1 start byte register of load pipe 0, S2 one-hot select register
      - 33
-     - +547 ps
+     - +410 ps
    * - predictor
-     - every path from a predictor register
-     - 24
-     - +902 ps
+     - ``look_lq_idx1_l1`` register, ``lp1_set_s1`` register, both in the predictor
+     - 20
+     - +791 ps
 
-No endpoint fails. The design has 376,434 cells, 47,776 of them flops, and no latch. The synthesis estimate of the layout buffers the large fan-outs that the static figures leave unbuffered and adds the clock tree. It meets the clock with 9 ps to spare between registers, on a path from the second-pass flag of load pipe 1 back into itself through two inverters that drive 99 and 109 loads, with 146 ps from the inputs (``fl_valid`` into the forward state of an LQ entry) and 770 ps into the outputs.
+In the same run 191 endpoints fail, with a total negative slack of -3,145 ps. Every one is bit 19 or bit 27 of the ``mask_stored`` register of an LQ entry (96 and 95 endpoints), reached from the input ``dp_sq1_rob``. The static figures leave that port unbuffered, and on the worst path its bit 2 drives 65 pins with a 420 ps transition. The design has 376,620 cells in 53,181 um2, 48,066 of them flops, and four register-file macros, which hold the predictor's tables. It has no latch.
 
-Synthesis gives the same result for the same RTL, but an edit of one unit moves paths in others by up to about 300 ps. With the store buffer as it is, a change of the SQ completion request alone took the store buffer commit from +100 ps to -234 ps and the SQ head mask, reached from ``cm_valid``, to -180 ps. A slack below about 300 ps is therefore not settled until the layout of the full size, which has not been made.
+The synthesis estimate of the layout in ``make synth`` buffers the large fan-outs that the static figures leave unbuffered and adds the clock tree. It misses the clock by 36 ps on the output ``l1at_req_size[1]`` of the atomic unit, against the 150 ps launch budget. Its times count from the clock edge at the registers. The register and one inverter deliver the output 150 ps after that edge, and the budget requires it at 114 ps. It has +121 ps from the inputs, on a path from ``l1fill_tag`` through two inverters of 105 loads each into the ``la_ready`` register of load pipe 1, and +148 ps between registers, from the S0 second-pass flag of load pipe 1 into its S1 split register.
+
+Synthesis gives the same result for the same RTL, but an edit of one unit has moved paths in others by as much as 334 ps in ``make synth``. In an earlier run a change of the SQ completion request alone took the store buffer commit from +100 ps to -234 ps, and the SQ head mask, reached from ``cm_valid``, to -180 ps. A slack smaller than such a move is therefore not settled until the full size is laid out, which has not been done.
 
 The store buffer prepares every commit from registered state. For one and for two retiring ops it forms the write enables of the entries, the merged data and mask of each entry, the tail index and the entry count, and ``cm_valid`` with ``cm_sq_cnt`` only selects among them at the registers. The store lane ready inputs select in the same way among the counts after zero, one and two drains and their compares with the ready limit. The merge compares read the registered head images. The four oldest entries take no merge, and they are marked in a register that rotates with the head by the number of drains, so the head index is not decoded on the merge path. The latest path runs from a head image register through the merge compares, the allocation of new entries and the write enable of an entry into a mask register. The head image registers drive every entry's compare unbuffered, which is where most of the remaining delay lies.
 

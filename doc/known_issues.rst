@@ -63,7 +63,7 @@ Targets
    * - Target
      - State
    * - 400 MHz at the ASAP7 slow corner, full size, with room for the layout
-     - missed in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of -21 ps after the 50 ps setup margin, with 191 failing endpoints, every one a ``mask_stored`` register of the LQ entries reached from ``dp_sq1_rob``. That input now has a BUFx2 driver and about 100 loads, which synthesis does not buffer before repair. The latest path between registers is the store buffer commit, from a head image register through the merge compares into a mask register, with +30 ps, and the L1D-facing outputs meet their 150 ps launch budget with +23 ps. The synthesis estimate of the layout misses the clock by 36 ps, on ``l1at_req_size[1]`` against the launch budget. The aim of about 150 ps on every path is missed on the store buffer commit after two restructurings, and an edit of one unit has been seen to move that path by 334 ps, so it stays at risk until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
+     - missed in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of -21 ps after the 50 ps setup margin, with 191 failing endpoints, every one a ``mask_stored`` register of the LQ entries reached from ``dp_sq1_rob``. That input has a BUFx2 driver, and its bit 2 drives 65 loads on the worst path, which synthesis does not buffer before repair. The latest path between registers is the store buffer commit, from a head image register through the merge compares into a mask register, with +30 ps, and the L1D-facing outputs meet their 150 ps launch budget with +23 ps. The synthesis estimate of the layout misses the clock by 36 ps, on ``l1at_req_size[1]`` against the launch budget. The aim of about 150 ps on every path is missed on the store buffer commit after two restructurings, and an edit of one unit has been seen to move that path by 334 ps, so it stays at risk until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
    * - 150 ps launch budget of the L1D-facing outputs
      - met by the layout build with +21 ps at WC, and by the full size in ``make synth`` with +23 ps but not in its estimate of the layout (above). The budget is set by the platform's flip-flop with asynchronous reset, which takes about 100 ps from clock to output at WC, and its output inverter. The 30 ps wire allowance to the cache is assumed, because no floorplan places the two blocks, and the 65 ps transition that the cache's constraints give these inputs was taken from the layout build, while the LSQ's constraints do not bound it
 
