@@ -146,7 +146,7 @@ Checks
    * - dispatch
      - ``dp_valid`` low in a flush cycle. Slot 1 only with slot 0, kind 0 in load slots and kinds 1 to 6 in SQ slots, slot 0 older than slot 1, every op younger than every live entry. The index outputs equal the shadow tails in every cycle
    * - dispatch ready
-     - ``dp_ready`` high exactly when two LQ and two SQ entries are free, with LQ entries freed by commit or flush counted from the next cycle and SQ entries freed by commit from the second cycle
+     - ``dp_ready`` high exactly when at least two LQ and two SQ entries are free, with LQ entries freed by commit or flush counted from the next cycle and SQ entries freed by commit from the second cycle
    * - addresses and data
      - a load address only for a live entry without one, a store address only for a live store, SC, AMO or LR without one, store data only for a live store, SC or AMO without it
    * - results
@@ -277,7 +277,7 @@ Every test resets the unit, sets CTRL for its mode, runs, waits until every op h
    * - ``timing_link_group``
      - loads dispatched in one group with one or two older stores, or in the group right after them, each covered by one of those stores, whose data is sent 0, 1, 2, 3 or 5 cycles after the load's address (cycle L). Five shapes: a store and a load, two stores and a load of the older one, store, load, store and load on one doubleword (the first load must not take the younger store), two stores with two loads in the next cycle, and two stores with two loads that take them in reverse order. The group's first store takes the last, the first or the second-to-last SQ entry, so the stores and the loads' own SQ positions straddle the index wrap, and an older store of the first load's doubleword holds the entry before it. A load with its data in L or L+1 must forward in L+4. With the data in cycle M after that, the load must be in S1 again by M+4 (data in its S2), by M+3 (data in its S3, whose wait is recorded at the end of M) or by M+2 (data after S3, the bound of ``latency_data_wake``), and write back three cycles after that S1. Every load must return its own store's bytes within 60 cycles, REPLAY_DATA must rise by one for each load with its data after L+1 and REPLAY_ADDR must stay
    * - ``timing_rollback``
-     - 32 flushes over four fillings of the queues: the LQ one entry short of full with six stores, the SQ one entry short of full with six loads, both one entry short, and five loads with five stores. The heads are placed so that both tails end at most two entries past the index wrap, and the ROB positions of each round cross from 511 to 0 or from 255 to 256 within its last three ops. The flush kills the youngest load, the op before or after it, the youngest store, the op before or after it, the three youngest loads, or every op, while up to two of the oldest ops commit in the flush cycle. In the next cycle the index outputs must show the entries of the oldest killed load and SQ op (the old tails where none is killed), ``dp_ready`` must be high exactly when two entries of each queue are free, counting the SQ ops committed in the flush cycle as held, and the group offered then (the killed ops, or in every other round four new ops at the flushed positions) must be allocated exactly when ``dp_ready`` is high. Every op must then execute and retire against the reference model
+     - 32 flushes over four fillings of the queues: the LQ one entry short of full with six stores, the SQ one entry short of full with six loads, both one entry short, and five loads with five stores. The heads are placed so that both tails end at most two entries past the index wrap, and the ROB positions of each round cross from 511 to 0 or from 255 to 256 within its last three ops. The flush kills the youngest load, the op before or after it, the youngest store, the op before or after it, the three youngest loads, or every op, while up to two of the oldest ops commit in the flush cycle. In the next cycle the index outputs must show the entries of the oldest killed load and SQ op (the old tails where none is killed), ``dp_ready`` must be high exactly when at least two entries of each queue are free, counting the SQ ops committed in the flush cycle as held, and the group offered then (the killed ops, or in every other round four new ops at the flushed positions) must be allocated exactly when ``dp_ready`` is high. Every op must then execute and retire against the reference model
    * - ``timing_completion_lanes``
      - stores only, each committed as soon as it completes, so the SQ head moves by up to two entries a cycle right behind the completions. Eight bursts of ``SQ_ENTRIES`` / 2 - 1 pairs, each a store whose address comes in cycle C and one whose data comes in C+1, which are due together in C+3, one pair a cycle. The older store of a pair is the one completed by its address in four bursts and by its data in the other four, and two bursts end with a store whose faulting address completes it before its data comes. Then 384 stores (300 in the reduced build) of random size whose addresses and data come on their own draws, 1.5% of them with address faults of random causes. In every cycle ``cpl0`` must show the oldest live store that is due and has not completed, and ``cpl1`` the next one, with its ROB position, exception, cause and data 0, and no other completion may be output (in a flush cycle a killed store may be left out). The run must reach 8 two-completion cycles right after another, 8 beside a commit of two stores, older completions due by address and by data, and two exceptions
 
@@ -408,6 +408,11 @@ Reference-simulator traces
 
 The programs in ``dv/tests/cases/spike`` (overlapping memory moves, list walks, recursion with stack spills, and a mix of load and store sizes) were compiled and run in the reference simulator, and each trace lists their memory operations in program order. After two comment lines, ``M addr dw`` lines give the initial doublewords, then ``L addr size s|u value pc`` and ``S addr size data pc`` lines give the loads and stores. The test loads the ``M`` lines into the L1D model and the reference image, and dispatches the operations as one program with the traced PCs, keeping up to 512 ops ahead of the oldest one. The trace is found beside the testbench sources through ``__FILE__``, and ``+TRACE=path`` reads another file.
 
+SQ unit testbench
+-----------------
+
+``tb_sq`` (``dv/unit/sq``) runs ``chl_sq`` alone, with stores only, against a model of its entries. In every cycle it checks the search result of both load pipes (the hit, the youngest older store that shares a byte with the load, and an older store without an address), the S2 read port, the kill vector, the address and data ready vectors, the completions, the head read port and the head window. A directed part covers matches inside and outside the load's mask, byte ranges that touch without sharing a byte, an address written in the search cycle, data written in S1, a faulting store, a commit in the search cycle, entries on both sides of the index wrap, a flush beside a commit and a full queue. It is followed by 6,000 random cycles of allocations, address and data transfers in any order, commits, flushes and searches. The list runs ``sq_unit`` with two seeds at full size, once at the reduced size and once from random initial state.
+
 Atomic unit testbench
 ---------------------
 
@@ -468,7 +473,7 @@ Formal proofs
      - ``a_lane0_order``, ``a_lane1_order``, ``a_occupancy_step``
      - smtbmc, Bitwuzla
      - proved at 9 entries, k-induction at depth 1
-   * - lane 0 is valid exactly when an entry has been in the buffer since the previous cycle and lane 1 when two have, and ``cm_ready`` is high exactly when four entries are free
+   * - lane 0 is valid exactly when an entry has been in the buffer since the previous cycle and lane 1 when two have, and ``cm_ready`` is high exactly when at least four entries are free
      - ``sb_order_coal0``, ``sb_order_coal1``
      - ``a_lane0_settled``, ``a_lane1_settled``, ``a_cm_ready_room``, ``a_cm_ready_rises``
      - smtbmc, Bitwuzla
@@ -484,7 +489,7 @@ Formal proofs
      - smtbmc, Bitwuzla
      - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` covered at 9 entries and depth 10 (every cover reached by step 6)
 
-In the run of ``.ci/run`` on a clean clone on eight cores, ``make formal`` passed in 313 s, which is the time of ``sb_order_coal1`` (312 s) because it starts first. The other tasks took 70 s (``sb_order_coal0``), 36 s (``lq_m15_equiv``), 35 s (``lq_candidates`` and ``sb_order_cover``), 28 s (``lq_m15_equiv_cover``), 23 s (``alloc_queues``) and 13 s or less each. ``sb_order_coal1`` spends nearly all of its time in the single induction step and is above the aim of three minutes for a task. The runner starts the tasks of ``dv/formal/first.txt`` first, and then the others by their time in the previous run in the same build folder.
+In a run of ``make formal`` with ``JOBS=6`` on six cores of a machine that was running other jobs, every task passed and the target took 259 s. That is the time of ``sb_order_coal1`` (259 s), which starts first and is still running when the other tasks have finished on the remaining five jobs. The other tasks of this section and of the cache took 94 s (``sb_order_coal0``), 75 s (``mshr_rules``), 39 s (``alloc_queues`` and ``sb_order_cover``), 29 s (``mshr_rules_cover``), 18 s (``alloc_queues_cover``), 16 s (``store_lanes``) and 9 s (``store_lanes_cover``). The times of the remaining tasks in the same run are given in the table under Flush requests, progress and atomics. ``sb_order_coal1`` was the only task above the aim of three minutes, and it spends nearly all of its time in the single induction step. The runner starts the tasks of ``dv/formal/first.txt`` first, in that order, and then the others by their time in the previous run in the same build folder, longest first.
 
 ``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. ``sb_order_coal0`` runs ``chl_sb`` with ``SB_ENTRIES`` = 8 and ``SB_COALESCE`` = 0. A commit needs four free entries and a merge four older entries, so a merge needs at least nine entries. ``sb_order_coal1`` and ``sb_order_cover`` therefore run with ``SB_ENTRIES`` = 9 and ``SB_COALESCE`` = 1, where the buffer also wraps at a size that is not a power of two. At the reduced size of 4 nothing can merge, and a cover run at 8 entries reached no merge. A commit is taken with at most five entries in the buffer at 9 entries, so only the fifth entry can take a merge, and the proof never meets two entries that both have four older ones. Which of two such entries takes the merge rests on the open bits, which are asserted against the expected entries for every entry.
 
@@ -495,7 +500,7 @@ The induction is helped by asserted invariants on internal state, which are prov
 Flush requests, progress and atomics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``SQ_ENTRIES`` = 4, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64, holds ``rst_n`` low in the first cycle only, and drives every other input freely within the rules listed below. Each task is one ``.sby`` file, run by ``make formal`` with ``dv/formal`` as the working folder. The times are wall times of ``sby -f`` on one task at a time, measured while the machine was heavily loaded by other jobs. On an idle machine ``replay_progress`` took 3 s, ``lq_m15_equiv`` 72 s and ``replay_flush_cover`` 12 s. A task ending in ``_cover`` runs the cover statements of the harness of the same name and passes only when every one is reached, which shows that the antecedents of its properties occur.
+Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``SQ_ENTRIES`` = 4, ``SB_ENTRIES`` = 4 and ``MDP_ENTRIES`` = 64, holds ``rst_n`` low in the first cycle only, and drives every other input freely within the rules listed below. Each task is one ``.sby`` file, run by ``make formal`` with ``dv/formal`` as the working folder. The times in the table are those of the run of ``make formal`` given under Formal proofs above. A task ending in ``_cover`` runs the cover statements of the harness of the same name and passes only when every one is reached, which shows that the antecedents of its properties occur.
 
 .. list-table::
    :header-rows: 1
@@ -509,17 +514,17 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - ``sq_a1``
      - smtbmc bitwuzla
      - proved, k-induction of depth 5
-     - 4 s
+     - 2 s
    * - a store address in A1 that overlaps a younger load which has passed S1 makes that load a store-load candidate in A2, unless in A2 the load waits, leaves for a wait known before the L1D response, or forwarded from a store at least as young as this one
      - ``lq_search``
      - smtbmc bitwuzla
      - proved, k-induction of depth 3
-     - 17 s
+     - 6 s
    * - a store-load candidate of the A2 filter that no flush of its own cycle kills is requested in A3: ``fr_valid`` is high and ``fr_rob`` is its position or an older one
      - ``replay_flush``
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
-     - 91 s
+     - 12 s
    * - the request of each cycle is at or older than every candidate of any cause of the cycle before that survived that cycle's flush, so the held request is never younger than a pending candidate
      - ``replay_flush``
      - smtbmc bitwuzla
@@ -534,17 +539,17 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - ``lq_candidates``
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
-     - 49 s
+     - 45 s
    * - a load that is ready in four cycles in a row, none of them with a flush or a bounce, is picked in one of them
      - ``replay_progress``
      - smtbmc yices
      - proved, k-induction of depth 3
-     - 54 s
+     - 2 s
    * - the atomic port never raises a request while one is outstanding (from its transfer up to and including its response), nor in the cycle after a response
      - ``atomic_port``
      - smtbmc yices
      - proved, k-induction of depth 4
-     - 4 s
+     - 1 s
    * - an SC or AMO request is raised only in the cycle after the op was the SQ head at ``rob_head`` with the store buffer empty and no flush
      - ``atomic_port``
      - smtbmc yices
@@ -554,27 +559,27 @@ Each harness in ``dv/formal`` instantiates its unit with ``LQ_ENTRIES`` = 8, ``S
      - ``lq_m15_equiv``
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
-     - 160 s
+     - 62 s
    * - ``chl_replay`` fed with those two vectors from either copy gives equal outputs
      - ``replay_m15_equiv``
      - smtbmc bitwuzla
      - proved, k-induction of depth 2
-     - 12 s
+     - 4 s
    * - covers of the harnesses above
      - ``lq_search_cover``, ``replay_flush_cover``, ``replay_progress_cover``, ``atomic_port_cover``, ``lq_m15_equiv_cover``
-     - smtbmc yices
+     - smtbmc yices (``lq_m15_equiv_cover`` smtbmc bitwuzla)
      - every cover reached within depth 5, 5, 5, 5 and 4
-     - 20 s, 14 s, 123 s, 6 s and 87 s
+     - 8 s, 5 s, 2 s, 3 s and 31 s
    * - covers of the A0 to A1 harness: a store within one line, split stores within a page and across pages, an SC, an AMO, A1 valid in two cycles in a row, a transfer beside a flush that spares its op, a transfer dropped by a flush that kills its op, a store in A1 killed by a flush in that cycle, and transfers of an LR, of an op with a fault and of a misaligned atomic op
      - ``sq_a1_cover``
      - smtbmc yices
      - every cover reached within depth 4
-     - 5 s
+     - 3 s
    * - covers of the candidate harness: a store-load candidate that is not at the LQ head, two store-load candidates next to each other after the head has moved, a load-load candidate killed by a flush, a load-load candidate of pipe 1 with the queue full, and an acquire candidate beside a flush that spares it
      - ``lq_candidates_cover``
      - smtbmc yices
      - every cover reached within depth 5
-     - 13 s
+     - 14 s
 
 The A0 to A1 harness drives ``chl_sq`` and keeps its own record of the ROB position, kind and size of each entry, taken from the allocation inputs. Its rules come from Dispatch, Commit and ROB head, Flush request and flush, and Store address and store data in :doc:`interface`: slot 1 only with slot 0 and on another entry, allocation only of free entries and never in a flush cycle, kinds 1 to 6, commits only of live entries that the flush of the cycle does not kill, and at most one address transfer for each live store, LR, SC or AMO, which may name an op that the flush of the same cycle kills. ROB positions, ``sa_fault``, ``sa_ppn2``, the store data, the load searches and the atomic results are free. The harness derives the expected A1 contents from the address and the op's size without the queue's logic. The last byte is the address plus the size less one, and the op is split when that byte lies in another line. The first half then ends at byte 63, and the second line is the line of the last byte, or ``sa_ppn2`` with the last byte's line bits within the page when the last byte lies in another page. The second line and end are compared only for a split op, because the A1 search reads them only then. Helper invariants equate the valid bits, ROB positions, kinds and sizes of the entries with the harness's record.
 
@@ -616,7 +621,7 @@ The cache's tasks run at the small size (``L1D_SETS`` = 4, ``L1D_WAYS`` = 2, ``L
      - proved, k-induction at depth 6
    * - reachability of merges, two allocations in one cycle, error records taken again, acquires held behind a writeback, and of lane transfers, drops and the move of lane 1 to lane 0
      - ``mshr_rules_cover``, ``store_lanes_cover``
-     - smtbmc, Bitwuzla
+     - smtbmc, Yices
      - covered at depth 8 and 6
 
 The same rules run in every cache test as concurrent assertions of the MSHR and store-lane checkers.
