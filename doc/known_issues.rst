@@ -95,6 +95,8 @@ L1 data cache
      - not in the cache's list of cover points, so ``make coverage`` does not require them
    * - the cache's pipeline model
      - ``dv/model/chl_l1d_pipe.m`` passes when the model checker is run on it by hand (600,774 states) but is not yet in ``make model`` or :doc:`protocol_model`, because it differs from the specification in one rule: it answers only the first snoop of a writeback entry from the entry and later ones "not held", which its L2 without a directory needs, while the specification, the message model and the RTL answer every snoop from the entry. Its L2 is to be given a directory before it joins. It has one set and no atomic unit, so it cannot show faults that need operations of other sets or atomic steps, such as the two that the cache's repair tests ``repair_getm_atomic_bank`` and ``repair_getm_atomic_starve`` cover
+   * - line coverage of the atomic unit
+     - four line points of ``chl_l1d_atomic.v`` are not reached in ``make coverage``: the half-word arm of ``sign_extend``, the byte and half-word arms of ``size_mask`` and the default arm of the AMO function. The atomic port carries only word and doubleword requests and the nine defined AMO functions, which ``a_request_legal`` of the atomic checker asserts, so no legal request reaches them. They are neither excluded nor removed from the RTL. The byte arm of ``sign_extend`` counts as covered only because the size register resets to a byte and the function is evaluated before any request
    * - an atomic step and a store lane that wait on one GetM grant
      - the atomic step that waited on a GetM grant may enter MA in the cycle after the grant's M2, and a store lane that waited on the same grant then loses its ready cycle of N+5 and is protected by the four-cycle snoop hold alone. The LSQ never offers an LR, SC or AMO while a store buffer entry is undrained, so only another client of the cache can make the case, and no test makes it
    * - the store-lane guarantees against other clients

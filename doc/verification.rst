@@ -895,7 +895,7 @@ Coverage
 
 Every file of ``rtl/`` must stand in the RTL list of a block. The RAM wrapper ``chl_ram_1r1w.v`` stands in both and is counted in each block from that block's own runs. ``make coverage`` runs ``dv/coverage/coverage.pl --block lsq`` and then ``--block l1d``, and fails when either fails. ``--list`` takes another test list, for a run by hand on a few tests.
 
-``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. Verilator places its line and branch points on procedural code and on the arms of conditional operators, so a file of wires and instances alone has none. ``chl_lsq.v`` and ``chl_l1d.v`` are such files and are listed without figures. The script fails for any other file of the block that the report does not name. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``case`` arms, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
+``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. Verilator places its line and branch points on procedural code and on the arms of conditional operators, so a file of wires and instances alone has none. ``chl_lsq.v`` and ``chl_l1d.v`` are such files and are listed without figures. The script fails for any other file of the block that the report does not name. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``elsif`` arms, the arms of conditional operators, and the ``case`` arms that share a line with another point. A ``case`` arm alone on its line is counted as a line point only, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
 
 .. list-table:: Coverage targets and checks
    :header-rows: 1

@@ -101,7 +101,7 @@ The full and the small size (4 sets, 2 ways, 4 MSHRs, 1 writeback entry) are lin
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone of this version with an empty HOME, on eight idle cores, took lint 25 s, test 695 s (600 runs: 598 passed and the two runs of the known failure `throughput` failed as listed), elab 1 s, coverage 6 s, formal 102 s and mutants 13 s (45 killed, m15 of the LSQ waived as before), about 14 minutes in all. Coverage of the cache was 99.4% of lines and 100% of branches with 45 of 45 cover points hit. No run on two cores has been made with the cache.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone of this version with an empty HOME, on eight idle cores, took lint 25 s, test 695 s (600 runs: 598 passed and the two runs of the known failure `throughput` failed as listed), elab 1 s, coverage 6 s, formal 102 s and mutants 13 s (45 killed, m15 of the LSQ waived as before), about 14 minutes in all. In that run `make coverage` gave the cache 99.4% of lines and 100% of branches, with no exclusion and 45 of 45 cover points hit. The present RTL measures 663 of 667 line points and 300 of 300 branch points in `make test` and `make coverage` of the cache's list, and the four missed line points are arms of the atomic unit that no legal request reaches (see the known issues). No run on two cores has been made with the cache.
 
 | Target | What it runs |
 |---|---|
