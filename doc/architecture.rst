@@ -180,7 +180,7 @@ The clear counter counts cycles up to MDP_CLEAR and then clears every valid bit.
 
 With ``MDP_EN`` at 0 the top leaves ``chl_mdp`` out and ties the predicted wait of both pipes to 0.
 
-The training indices are registered one-hot, which keeps their decode off the path from the LQ and SQ set reads into the write buffer. ``make synth`` at full size reports the worst path that starts in the predictor as the ``mdp`` path: +791 ps, from the registered LQ lookup index of load pipe 1 (``look_lq_idx1_l1``) into its S1 set register (``lp1_set_s1``).
+The training indices are registered one-hot, which keeps their decode off the path from the LQ and SQ set reads into the write buffer. ``make synth`` at full size times the predictor's own paths as a group of their own (see Timing).
 
 RAM wrapper
 -----------
@@ -247,7 +247,7 @@ A flush kills every LQ and SQ entry at or younger than the flush position. The L
 Timing
 ------
 
-At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the violation pick, the tail rollback after a flush and the commit into the store buffer. ``make synth`` at full size prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair. Inputs arrive 600 ps after the clock edge by the constraints. The L1D-facing outputs are held to 150 ps after the clock at their register clock pins, and the slack of that group is measured against this budget:
+At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The critical stages are S1 (address fan-out to 64 SQ and 16 buffer entries, 50-bit compares, range compares, mask and the two leading-one detectors), the reissue pick over 96 entries, the violation pick, the tail rollback after a flush and the commit into the store buffer. ``make synth`` at full size prints the worst path of each group below, in static timing with ideal clocks, wires by fan-out alone and a 50 ps setup margin, before any repair. The constraints place input arrivals 600 ps after the clock edge, and the L1D-facing outputs must be valid 150 ps after the clock edge at their register clock pins, which is the reference for that group's slack:
 
 .. list-table::
    :header-rows: 1
@@ -307,7 +307,7 @@ At 2.5 ns a stage holds about two 32-bit adds of logic at the slow corner. The c
 
 In the same run 191 endpoints fail, with a total negative slack of -3,145 ps. Every one is bit 19 or bit 27 of the ``mask_stored`` register of an LQ entry (96 and 95 endpoints), reached from the input ``dp_sq1_rob``. The static figures leave that port unbuffered, and on the worst path its bit 2 drives 65 pins with a 420 ps transition. The design has 376,620 cells in 53,181 um2, 48,066 of them flops, and four register-file macros, which hold the predictor's tables. It has no latch.
 
-The synthesis estimate of the layout in ``make synth`` buffers the large fan-outs that the static figures leave unbuffered and adds the clock tree. It misses the clock by 36 ps on the output ``l1at_req_size[1]`` of the atomic unit, against the 150 ps launch budget. Its times count from the clock edge at the registers. The register and one inverter deliver the output 150 ps after that edge, and the budget requires it at 114 ps. It has +121 ps from the inputs, on a path from ``l1fill_tag`` through two inverters of 105 loads each into the ``la_ready`` register of load pipe 1, and +148 ps between registers, from the S0 second-pass flag of load pipe 1 into its S1 split register.
+The synthesis estimate of the layout in ``make synth`` buffers the large fan-outs that the static figures leave unbuffered and adds the clock tree. It misses the clock by 36 ps on the output ``l1at_req_size[1]`` of the atomic unit. Counted from the clock edge at the registers, the register and one inverter deliver the output at 150 ps, and the estimate requires it at 114 ps. The estimate's report does not break down the 36 ps by which its requirement falls short of the 150 ps budget. It has +121 ps from the inputs, on a path from ``l1fill_tag`` through two inverters of 105 loads each into the ``la_ready`` register of load pipe 1, and +148 ps between registers, from the S0 second-pass flag of load pipe 1 into its S1 split register.
 
 Synthesis gives the same result for the same RTL, but an edit of one unit has moved paths in others by as much as 334 ps in ``make synth``. In an earlier run a change of the SQ completion request alone took the store buffer commit from +100 ps to -234 ps, and the SQ head mask, reached from ``cm_valid``, to -180 ps. A slack smaller than such a move is therefore not settled until the full size is laid out, which has not been done.
 

@@ -14,7 +14,7 @@ Failing tests are marked ``known`` in their test list, run in ``make test`` with
    * - Test
      - Reason
    * - ``throughput`` (``dv/tests/tests.txt``)
-     - target 3 is missed. The test uses 93.89% of the two-load, one-store slots on seed 1 (35,504 cycles, 4,339 bank refusals) and 93.60% to 93.89% over seeds 1 to 8 (mean 93.73%), against 95%. When the two loads of a cycle need one L1D bank, pipe 1 is refused and the refused load is reissued in a later pipe slot, so every refusal costs one load slot and the share is loads / (loads + refusals). With random addresses two loads meet in one of the eight banks one time in eight, whether they are new or reissued. The expected share is therefore 15/16 (93.75%). This is a mean and not a bound, and a run of this length scatters around it by about 0.09 percentage points (one standard deviation), which matches the 4,339 to 4,560 refusals of seeds 1 to 8. If a reissued load never met a bank again, the mean would rise only to 17/18 (94.4%), still below 95%. The load timing of the interface sends the address of ``la0`` to pipe 0 and of ``la1`` to pipe 1 in the next cycle, so the unit has no choice of pairs. Reaching 95% needs more L1D banks (16 banks give an expected share of 31/32, or 96.9%) or loads paired by bank from three or more candidates, which gives up the four-cycle load-to-use of a held load
+     - target 3 is missed. The test uses 93.89% of the two-load, one-store slots on seed 1 in ``make test`` (35,504 cycles, 4,339 bank refusals), against 95%, and 93.60% to 93.89% (mean 93.73%) over seeds 1 to 8 in runs of the same test outside the list. When the two loads of a cycle need one L1D bank, pipe 1 is refused and the load is reissued in a later pipe slot. The test keeps both pipes busy, so every refusal costs one load slot and the share is loads / (loads + refusals). The test's loads, new or reissued, fall in the eight banks at random, so two of them meet one time in eight and the expected share is 15/16 (93.75%). This is a mean and not a bound. A run of this length is expected to scatter around it by about 0.09 percentage points (one standard deviation), and seeds 1 to 8 scatter by 0.10. If a reissued load never met a bank again, the mean would rise only to 17/18 (94.4%). The load timing of the interface sends the address of ``la0`` to pipe 0 and of ``la1`` to pipe 1 in the next cycle, so the unit has no choice of pairs. Reaching 95% needs more L1D banks (16 banks give an expected share of 31/32, or 96.9%) or loads paired by bank from three or more candidates, which gives up the four-cycle load-to-use of a held load
 
 Weaknesses of the tests
 -----------------------
@@ -63,7 +63,7 @@ Targets
    * - Target
      - State
    * - 400 MHz at the ASAP7 slow corner, full size, with room for the layout
-     - missed in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of -21 ps after the 50 ps setup margin, with 191 failing endpoints, every one a ``mask_stored`` register of the LQ entries reached from ``dp_sq1_rob``. That input has a BUFx2 driver, and its bit 2 drives 65 loads on the worst path, which synthesis does not buffer before repair. The latest path between registers is the store buffer commit, from a head image register through the merge compares into a mask register, with +30 ps, and the L1D-facing outputs meet their 150 ps launch budget with +23 ps. The synthesis estimate of the layout misses the clock by 36 ps, on ``l1at_req_size[1]`` against the launch budget. The aim of about 150 ps on every path is missed on the store buffer commit after two restructurings, and an edit of one unit has been seen to move that path by 334 ps, so it stays at risk until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
+     - missed in static timing before repair, not measured after layout. ``make synth`` gives a worst slack of -21 ps after the 50 ps setup margin, with 191 failing endpoints, every one a ``mask_stored`` register of the LQ entries reached from ``dp_sq1_rob``. That input has a BUFx2 driver and a fan-out that synthesis does not buffer before repair. The latest path between registers is the store buffer commit, from a head image register through the merge compares into a mask register, with +30 ps, and the L1D-facing outputs meet their 150 ps launch budget with +23 ps. The synthesis estimate of the layout misses the clock by 36 ps, on ``l1at_req_size[1]`` against the launch budget. The aim of about 150 ps on every path is missed on the store buffer commit after two restructurings, and an edit of one unit has been seen to move that path by 334 ps, so it stays at risk until the merge compares are made a cycle earlier. Per-group copies of the head images were tried and made the path worse
    * - 150 ps launch budget of the L1D-facing outputs
      - met by the layout build with +21 ps at WC, and by the full size in ``make synth`` with +23 ps but not in its estimate of the layout (above). The budget is set by the platform's flip-flop with asynchronous reset, which takes about 100 ps from clock to output at WC, and its output inverter. The 30 ps wire allowance to the cache is assumed, because no floorplan places the two blocks, and the 65 ps transition that the cache's constraints give these inputs was taken from the layout build, while the LSQ's constraints do not bound it
 

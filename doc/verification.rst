@@ -489,7 +489,7 @@ Formal proofs
      - smtbmc, Bitwuzla
      - ``alloc_queues_cover`` covered at depth 12 (every cover reached by step 8), ``sb_order_cover`` covered at 9 entries and depth 10 (every cover reached by step 6)
 
-In a run of ``make formal`` with ``JOBS=6`` on six cores of a machine that was running other jobs, every task passed and the target took 259 s. That is the time of ``sb_order_coal1`` (259 s), which starts first and is still running when the other tasks have finished on the remaining five jobs. The other tasks of this section and of the cache took 94 s (``sb_order_coal0``), 75 s (``mshr_rules``), 39 s (``alloc_queues`` and ``sb_order_cover``), 29 s (``mshr_rules_cover``), 18 s (``alloc_queues_cover``), 16 s (``store_lanes``) and 9 s (``store_lanes_cover``). The times of the remaining tasks in the same run are given in the table under Flush requests, progress and atomics. ``sb_order_coal1`` was the only task above the aim of three minutes, and it spends nearly all of its time in the single induction step. The runner starts the tasks of ``dv/formal/first.txt`` first, in that order, and then the others by their time in the previous run in the same build folder, longest first.
+In a run of ``make formal`` with ``JOBS=6`` on six cores of a machine that was running other jobs, every task passed and the target took 259 s. That is the time of ``sb_order_coal1`` (259 s), which starts first and is still running when the other tasks have finished on the remaining five jobs. The other tasks of this section and of the cache took 94 s (``sb_order_coal0``), 75 s (``mshr_rules``), 39 s (``alloc_queues`` and ``sb_order_cover``), 29 s (``mshr_rules_cover``), 18 s (``alloc_queues_cover``), 16 s (``store_lanes``) and 9 s (``store_lanes_cover``). ``sb_order_coal1`` was the only task above the aim of three minutes, and it spends nearly all of its time in the single induction step. The runner starts the tasks of ``dv/formal/first.txt`` first, in that order, and then the others by their time in the previous run in the same build folder, longest first.
 
 ``alloc_queues`` runs ``chl_alloc`` with ``LQ_ENTRIES`` = 6, so that the LQ wraps at a size that is not a power of two as at full size, and ``SQ_ENTRIES`` = 4. ``sb_order_coal0`` runs ``chl_sb`` with ``SB_ENTRIES`` = 8 and ``SB_COALESCE`` = 0. A commit needs four free entries and a merge four older entries, so a merge needs at least nine entries. ``sb_order_coal1`` and ``sb_order_cover`` therefore run with ``SB_ENTRIES`` = 9 and ``SB_COALESCE`` = 1, where the buffer also wraps at a size that is not a power of two. At the reduced size of 4 nothing can merge, and a cover run at 8 entries reached no merge. A commit is taken with at most five entries in the buffer at 9 entries, so only the fifth entry can take a merge, and the proof never meets two entries that both have four older ones. Which of two such entries takes the merge rests on the open bits, which are asserted against the expected entries for every entry.
 
@@ -895,7 +895,7 @@ Coverage
 
 Every file of ``rtl/`` must stand in the RTL list of a block. The RAM wrapper ``chl_ram_1r1w.v`` stands in both and is counted in each block from that block's own runs. ``make coverage`` runs ``dv/coverage/coverage.pl --block lsq`` and then ``--block l1d``, and fails when either fails. ``--list`` takes another test list, for a run by hand on a few tests.
 
-``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. Verilator places its line and branch points on procedural code and on the arms of conditional operators, so a file of wires and instances alone has none. ``chl_lsq.v`` and ``chl_l1d.v`` are such files and are listed without figures. The script fails for any other file of the block that the report does not name. A line is covered when any point on it was reached. The branches are the ``if``, ``else`` and ``elsif`` arms, the arms of conditional operators, and the ``case`` arms that share a line with another point. A ``case`` arm alone on its line is counted as a line point only, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
+``dv/coverage/coverage.pl`` merges the coverage files of the list's runs with ``verilator_coverage``, sums the points of each source location over instances and builds, and reads the lcov report written from the sum. Verilator places its line and branch points on procedural code and on the arms of conditional operators, so a file of wires and instances alone has none. ``chl_lsq.v`` and ``chl_l1d.v`` are such files and are listed without figures. The script fails for any other file of the block that the report does not name. A line is covered when any point on it was reached. A point that shares its line with another point is counted as a branch: the ``if`` and ``else`` arms, which are placed on the line of the ``if``, the arms of conditional operators, and a ``case`` arm beside a conditional operator. A point alone on its line, such as an ``else if`` arm or a ``case`` arm, is counted as a line point only, and the ``block`` records of the report, which repeat the line points, are not counted. A point counts in the builds that elaborate it, so a generate branch is measured by the builds that take it. A generate branch that no shipped build takes has no points and is not counted (the unsupported-shape stop of the RAM wrapper). Only ``rtl/*.v`` and ``rtl/include/*.vh`` are counted, and the testbench, the checkers and the RAM macro model are not.
 
 .. list-table:: Coverage targets and checks
    :header-rows: 1

@@ -101,7 +101,7 @@ The full and the small size (4 sets, 2 ways, 4 MSHRs, 1 writeback entry) are lin
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone of this version with an empty HOME, on eight idle cores, took lint 25 s, test 695 s (600 runs: 598 passed and the two runs of the known failure `throughput` failed as listed), elab 1 s, coverage 6 s, formal 102 s and mutants 13 s (45 killed, m15 of the LSQ waived as before), about 14 minutes in all. In that run `make coverage` gave the cache 99.4% of lines and 100% of branches, with no exclusion and 45 of 45 cover points hit. The present RTL measures 663 of 667 line points and 300 of 300 branch points in `make test` and `make coverage` of the cache's list, and the four missed line points are arms of the atomic unit that no legal request reaches (see the known issues). No run on two cores has been made with the cache.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone of this version with an empty HOME, on eight idle cores, took lint 25 s, test 695 s (600 runs: 598 passed and the two runs of the known failure `throughput` failed as listed), elab 1 s, coverage 6 s, formal 102 s and mutants 13 s (45 killed, m15 of the LSQ waived as before), about 14 minutes in all. On the present RTL, a run of `make test` on the cache's list alone followed by `make coverage` gives the cache 663 of 667 line points (99.4%) and 300 of 300 branch points, with no exclusion, and 45 of 45 cover points hit. The four missed line points are arms of the atomic unit that no legal request reaches (see the known issues). No run on two cores has been made with the cache.
 
 | Target | What it runs |
 |---|---|
@@ -133,7 +133,7 @@ The LSQ's latency and throughput figures are printed by the tests of `make test`
 | issue after store data arrives, one waiting load | 2 cycles | 2 cycles (S1 in M+2, writeback in M+5) | `make test`, `latency_data_wake` |
 | issue after store data, eight loads on one store | | 2, 2, 3, 3, 4, 4, 5, 5 cycles | `make test`, `latency_contended` |
 | flush request after a store address resolves past a performed younger load | 3 cycles | 3 cycles | `make test`, `latency_flush_request` |
-| two-load, one-store issue slots, 100,000 random non-aliasing ops, all-hit L1D that keeps its bank rule, speculative | 95% | missed: 93.89% (35,504 cycles, 4,339 bank refusals), 93.60% to 93.89% over seeds 1 to 8 (see the known issues) | `make test`, `throughput` |
+| two-load, one-store issue slots, 100,000 random non-aliasing ops, all-hit L1D that keeps its bank rule, speculative | 95% | missed: 93.89% (35,504 cycles, 4,339 bank refusals), and 93.60% to 93.89% over seeds 1 to 8 in runs of the same test outside the list (see the known issues) | `make test`, `throughput` |
 | violations per 1,000 iterations of an aliasing loop, counted over 20,000 iterations after the first 1,000 | below 1 | 0 in both simulators | `make test`, `mdp_loop` |
 | violations per 1,000 iterations of the same loop with CTRL.MDP_DISABLE set | | 1,114.5 in both simulators, 2,229 over 2,000 iterations (a replaced request counts for both loads) | `make test`, `mdp_loop` |
 | line and branch coverage of the LSQ's RTL (`rtl/chl_lsq.f`) over the top-level list, all shipped builds | 90% of lines, 90% of branches | 100% of lines (1,164 of 1,164 line points) and 100% of branches (478 of 478), with no exclusion, and 63 of 63 cover points hit | `make coverage` |
