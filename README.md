@@ -101,7 +101,7 @@ The full and the small size (4 sets, 2 ways, 4 MSHRs, 1 writeback entry) are lin
 make lint test elab coverage formal mutants
 ```
 
-This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone of this version with an empty HOME, on eight idle cores, took lint 25 s, test 695 s (600 runs: 598 passed and the two runs of the known failure `throughput` failed as listed), elab 1 s, coverage 6 s, formal 102 s and mutants 13 s (45 killed, m15 of the LSQ waived as before), about 14 minutes in all. On the present RTL, a run of `make test` on the cache's list alone followed by `make coverage` gives the cache 663 of 667 line points (99.4%) and 300 of 300 branch points, with no exclusion, and 45 of 45 cover points hit. The four missed line points are arms of the atomic unit that no legal request reaches (see the known issues). On two cores of a machine that ran other work on its other cores, a run of `.ci/run` on a clean clone of the present RTL and tests passed in about 40 minutes: lint 21 s, test 2,068 s (most of it the Verilator builds with an empty compiler cache), elab 1 s, coverage 13 s, formal 218 s and mutants 54 s.
+This is the command that CI runs, and `.ci/run` prints the time of each target at its end. A run of `.ci/run` on a clean clone of this version with an empty HOME, on eight cores that ran nothing else, took lint 48 s, test 920 s (600 runs: 598 passed and the two runs of the known failure `throughput` failed as listed), elab 1 s, coverage 8 s, formal 120 s and mutants 10 s (45 killed, m15 of the LSQ waived as before), about 19 minutes in all. In that run `make coverage` gave the cache 663 of 667 line points (99.4%) and 300 of 300 branch points, with no exclusion, and 45 of 45 cover points hit. The four missed line points are arms of the atomic unit that no legal request reaches (see the known issues). On two cores of a machine that ran other work on its other cores, a run of `.ci/run` on a clean clone of the present RTL and tests passed in about 40 minutes: lint 21 s, test 2,068 s (most of it the Verilator builds with an empty compiler cache), elab 1 s, coverage 13 s, formal 218 s and mutants 54 s.
 
 | Target | What it runs |
 |---|---|
